@@ -539,6 +539,7 @@ package ul_pkg;
   // Interface latencies
   localparam int unsigned KEYRD_LATENCY = 2;
   localparam int unsigned KS_LATENCY = 18;
+  localparam int unsigned KS_START_LEAD = 4;
   localparam int unsigned GH_TAG_LATENCY = 6;
   localparam int unsigned TXRD_LATENCY = 4;
   localparam int unsigned RXBUF_RD_LATENCY = 2;
