@@ -328,6 +328,7 @@ interface ul_cfg_if;
   );
 
   modport secy_tx (
+    input  rate_10g,
     input  tx_sc,
     input  tx_sa,
     input  tx_pn_init,

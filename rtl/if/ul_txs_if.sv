@@ -9,7 +9,13 @@ interface ul_txs_if;
   logic [3:0]         nbytes;
   logic               first;
   logic               last;
+
+  // Preamble slot, one word slot ahead of first, with the start lane
+  logic               start;
   logic               lane4;
+
+  // A released frame has not yet left ul_secy_tx
+  logic               busy;
 
   modport secy (
     output valid,
@@ -17,7 +23,9 @@ interface ul_txs_if;
     output nbytes,
     output first,
     output last,
-    output lane4
+    output start,
+    output lane4,
+    output busy
   );
 
   modport mac (
@@ -26,6 +34,8 @@ interface ul_txs_if;
     input nbytes,
     input first,
     input last,
-    input lane4
+    input start,
+    input lane4,
+    input busy
   );
 endinterface

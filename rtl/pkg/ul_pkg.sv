@@ -8,10 +8,10 @@ package ul_pkg;
   localparam int unsigned PHASE10_MOD = 5;
 
   // Release-to-SFD latency in cycles, read back from TX_LATENCY
-  localparam int unsigned TX_LATENCY = 28;
+  localparam int unsigned TX_LATENCY = 26;
 
   // Scheduler pipeline depth, so time ahead leads time now by AHEAD_CYCLES
-  localparam int unsigned SCHED_DEPTH = 4;
+  localparam int unsigned SCHED_DEPTH = 5;
   localparam int unsigned AHEAD_CYCLES = TX_LATENCY + SCHED_DEPTH;
 
   // Time formats
@@ -538,9 +538,9 @@ package ul_pkg;
 
   // Interface latencies
   localparam int unsigned KEYRD_LATENCY = 2;
-  localparam int unsigned KS_LATENCY = 18;
+  localparam int unsigned KS_LATENCY = 16;
   localparam int unsigned KS_START_LEAD = 4;
-  localparam int unsigned GH_TAG_LATENCY = 6;
+  localparam int unsigned GH_TAG_LATENCY = 3;
   localparam int unsigned TXRD_LATENCY = 4;
   localparam int unsigned RXBUF_RD_LATENCY = 2;
 
