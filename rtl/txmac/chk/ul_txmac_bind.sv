@@ -1,0 +1,18 @@
+// Bind the transmit MAC assertions
+
+bind ul_txmac ul_txmac_chk u_txmac_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .rate_10g    (rate_10g),
+    .clear       (clear),
+    .phase       (phase),
+    .next_slot   (next_slot),
+    .word_valid  (word_valid),
+    .word_start  (word_start),
+    .stream_first(stream_first),
+    .sfd_now     (sfd_now),
+    .ts_valid    (ts_valid),
+    .tx_valid    (xgmii_tx_valid),
+    .txd         (xgmii_txd),
+    .txc         (xgmii_txc)
+);

@@ -1,0 +1,2 @@
+rtl/txmac/ul_txmac_ts.sv
+rtl/txmac/ul_txmac.sv
