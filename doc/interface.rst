@@ -1,0 +1,1054 @@
+Ulundi-TSN interface specification
+==================================
+
+Ulundi-TSN is a single-port 10/25 Gb/s Ethernet end system with inline IEEE 802.1AE MACsec, eight transmit classes under an IEEE 802.1Q scheduled-traffic gate list with per-frame launch time, and a PTP hardware clock. The block has one clock (``clk``, 390.625 MHz, 2.56 ns) and one synchronous active-low reset (``rst_n``). Software reaches it through a 32-bit AXI4-Lite subordinate, the block reaches host memory through an AXI4 manager, and the line side is a 64-bit XGMII-style interface to a 25GBASE-R PCS.
+
+This document gives everything that is seen at the ports and registers. Numbers that a test needs are given once, in the section that owns them.
+
+Ports
+-----
+
+Every output is driven from a flop unless the table says otherwise. Inputs are sampled at the rising edge of ``clk``.
+
+.. list-table:: Clock, reset, line and time pins
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - 390.625 MHz clock, the 25GBASE-R word rate.
+   * - ``rst_n``
+     - in
+     - 1
+     - Hard reset, synchronous, active low. Must be held for at least 4 cycles.
+   * - ``xgmii_txd``
+     - out
+     - 64
+     - Transmit data, lane 0 in bits [7:0], lane 0 first on the wire.
+   * - ``xgmii_txc``
+     - out
+     - 8
+     - Transmit control, bit i for lane i.
+   * - ``xgmii_tx_valid``
+     - out
+     - 1
+     - Word valid. Always 1 at 25 Gb/s. At 10 Gb/s it is 1 in phases 0 and 2 of a free-running modulo-5 counter, so two words in five.
+   * - ``xgmii_rxd``
+     - in
+     - 64
+     - Receive data, lane 0 in bits [7:0].
+   * - ``xgmii_rxc``
+     - in
+     - 8
+     - Receive control.
+   * - ``xgmii_rx_valid``
+     - in
+     - 1
+     - Word valid from the PCS. A word with this bit low is ignored.
+   * - ``capture_in``
+     - in
+     - 2
+     - Asynchronous capture inputs. A rising edge captures time now.
+   * - ``pps_out``
+     - out
+     - 1
+     - Pulse per second, high for the first 100 ms of every second.
+   * - ``periodic_out``
+     - out
+     - 2
+     - Periodic outputs, edges aligned to the exact nanosecond of time now.
+   * - ``irq_tx``, ``irq_rx``, ``irq_sys``
+     - out
+     - 1 each
+     - Level interrupts. Each is the OR of its cause register ANDed with its mask register.
+
+.. list-table:: AXI4 manager (prefix ``m_axi_``)
+   :header-rows: 1
+   :widths: 30 8 8 54
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``awid``, ``arid``, ``bid``, ``rid``
+     - out/in
+     - 6
+     - IDs 0x00 to 0x1F belong to the transmit DMA and 0x20 to 0x3F to the receive DMA.
+   * - ``awaddr``, ``araddr``
+     - out
+     - 40
+     - Byte address.
+   * - ``awlen``, ``arlen``
+     - out
+     - 8
+     - Beats minus one, at most 15.
+   * - ``awsize``, ``arsize``
+     - out
+     - 3
+     - Always 3'b100 (16 bytes).
+   * - ``awburst``, ``arburst``
+     - out
+     - 2
+     - Always INCR.
+   * - ``wdata``, ``rdata``
+     - out/in
+     - 128
+     - Data. Byte address a is in bits [8(a mod 16)+7 : 8(a mod 16)].
+   * - ``wstrb``
+     - out
+     - 16
+     - Byte strobes.
+   * - ``wlast``, ``rlast``
+     - out/in
+     - 1
+     - Last beat.
+   * - ``bresp``, ``rresp``
+     - in
+     - 2
+     - SLVERR and DECERR are errors. EXOKAY is treated as OKAY.
+   * - ``*valid``, ``*ready``
+     - 
+     - 1
+     - AXI4 handshakes for AW, W, B, AR and R.
+
+No burst crosses a 4 KB boundary. Reads may return out of order across IDs and interleaved across IDs. The block keeps ``m_axi_rready`` high except while in hard reset, and ``m_axi_bready`` high except while in hard reset.
+
+.. list-table:: AXI4-Lite subordinate (prefix ``s_axil_``)
+   :header-rows: 1
+   :widths: 30 8 8 54
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``awaddr``, ``araddr``
+     - in
+     - 16
+     - Byte address. Bits [1:0] are ignored.
+   * - ``wdata``, ``rdata``
+     - in/out
+     - 32
+     - Data.
+   * - ``wstrb``
+     - in
+     - 4
+     - Byte strobes. A register with a side effect acts when any strobe is set.
+   * - ``bresp``, ``rresp``
+     - out
+     - 2
+     - OKAY, SLVERR for a refused write, DECERR for an unmapped address.
+   * - ``*valid``, ``*ready``
+     - 
+     - 1
+     - AXI4-Lite handshakes for AW, W, B, AR and R.
+
+The register block handles one transaction at a time, in the order the address handshakes complete. Reads and writes are not reordered, so a read that is issued after a write's response sees that write. All ready signals are low while ``rst_n`` is low.
+
+Registers
+---------
+
+Registers are 32 bits wide. RW registers read back what was written, RO registers ignore writes, W1C bits are cleared by writing 1, W registers read as zero, and SC bits clear themselves. Reserved bits read as zero. Reset values are zero unless stated.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 64
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x0000
+     - ID
+     - RO
+     - 0x554C5453.
+   * - 0x0004
+     - VERSION
+     - RO
+     - 0x00010000.
+   * - 0x0008
+     - CTRL
+     - RW
+     - [0] TX_ENABLE, [1] RX_ENABLE, [2] RATE_10G, [4] TX_SOFT_RESET (SC), [5] RX_SOFT_RESET (SC). RATE_10G may be changed only while TX_ENABLE and RX_ENABLE are 0.
+   * - 0x000C
+     - STATUS
+     - RO
+     - [0] TX_IN_RESET, [1] RX_IN_RESET, [2] SWEEP_BUSY.
+   * - 0x0010
+     - TX_LATENCY
+     - RO
+     - Release-to-SFD latency L in cycles.
+   * - 0x0014
+     - MAX_FRAME
+     - RW
+     - Longest accepted receive frame in bytes as it is on the wire, SecTAG and ICV included and FCS excluded. Reset value 2028.
+   * - 0x0018
+     - SWEEP_CYCLES
+     - RO
+     - Length of the counter sweep after hard reset, in cycles.
+   * - 0x0020
+     - IRQ_TX_CAUSE
+     - W1C
+     - [0] completion written, [1] bus error, [2] completion ring full.
+   * - 0x0024
+     - IRQ_TX_MASK
+     - RW
+     - Same bits as IRQ_TX_CAUSE.
+   * - 0x0028
+     - IRQ_RX_CAUSE
+     - W1C
+     - [0] completion written, [1] bus error, [2] frame dropped for lack of a buffer, [3] overrun.
+   * - 0x002C
+     - IRQ_RX_MASK
+     - RW
+     - Same bits as IRQ_RX_CAUSE.
+   * - 0x0030
+     - IRQ_SYS_CAUSE
+     - W1C
+     - [0] PN exhausted, [1] gate-list change cancelled, [2] gate-list error, [3] key install refused, [4] capture 0, [5] capture 1, [6] PPS.
+   * - 0x0034
+     - IRQ_SYS_MASK
+     - RW
+     - Same bits as IRQ_SYS_CAUSE.
+
+Clock registers
+~~~~~~~~~~~~~~~
+
+The clock keeps PTP time (48-bit seconds, 30-bit nanoseconds, 32-bit fraction of a nanosecond) and a flat nanosecond count with the same fraction. A write to INCR_NS, ADJ_PPB, STEP_NS, SLEW_NS or a write of PHC_CTRL.SET is an adjustment. Its write response is held until the adjustment has reached time now, so the next register access sees it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 60
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x0100
+     - TIME_FRAC
+     - RO
+     - Reading this register takes a snapshot of time now and returns its fraction.
+   * - 0x0104
+     - TIME_NS
+     - RO
+     - Nanoseconds of the snapshot.
+   * - 0x0108
+     - TIME_SEC_L
+     - RO
+     - Seconds [31:0] of the snapshot.
+   * - 0x010C
+     - TIME_SEC_H
+     - RO
+     - Seconds [47:32] of the snapshot.
+   * - 0x0110
+     - INCR_FRAC
+     - RW
+     - Fraction of the increment added every cycle. Reset 0x8F5C28F6.
+   * - 0x0114
+     - INCR_NS
+     - RW
+     - [7:0] whole nanoseconds of the increment, reset 2. A write applies {INCR_NS, INCR_FRAC} as the new increment.
+   * - 0x0118
+     - ADJ_PPB
+     - W
+     - Signed rate offset in parts per billion. The increment becomes the nominal 2.56 ns times (1 + ppb / 10^9), rounded to the nearest 2^-32 ns. A value outside +/-1,000,000 is refused with SLVERR.
+   * - 0x011C
+     - STEP_NS
+     - W
+     - Signed step in nanoseconds, added to both time formats.
+   * - 0x0120
+     - SLEW_NS
+     - W
+     - Signed amount in nanoseconds, added evenly over SLEW_CYCLES cycles.
+   * - 0x0124
+     - SLEW_CYCLES
+     - RW
+     - Duration of a slew in cycles, at least 1.
+   * - 0x0128 to 0x0134
+     - SET_FRAC, SET_NS, SET_SEC_L, SET_SEC_H
+     - RW
+     - Time loaded by PHC_CTRL.SET.
+   * - 0x0138
+     - PHC_CTRL
+     - RW
+     - [0] SET (SC), [4] CAP0_EN, [5] CAP1_EN, [6] PPS_EN, [7] PER0_EN, [8] PER1_EN.
+   * - 0x013C
+     - PHC_STATUS
+     - RO
+     - [0] ADJUST_PENDING.
+   * - 0x0140 to 0x0148
+     - CAP0_NS, CAP0_SEC_L, CAP0_SEC_H
+     - RO
+     - Time now at the last rising edge of ``capture_in[0]``.
+   * - 0x0150 to 0x0158
+     - CAP1_NS, CAP1_SEC_L, CAP1_SEC_H
+     - RO
+     - The same for ``capture_in[1]``.
+   * - 0x0160 to 0x0170
+     - PER0_START_NS, PER0_START_SEC_L, PER0_START_SEC_H, PER0_PERIOD_NS, PER0_WIDTH_NS
+     - RW
+     - First rising edge, period and high time of ``periodic_out[0]``.
+   * - 0x0180 to 0x0190
+     - PER1_START_NS, PER1_START_SEC_L, PER1_START_SEC_H, PER1_PERIOD_NS, PER1_WIDTH_NS
+     - RW
+     - The same for ``periodic_out[1]``.
+
+Transmit ring registers
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Class c has its descriptor ring registers at 0x0200 + 32c. A ring is a circular array of SIZE entries of 64 bytes. Software writes entries and then moves TAIL past them. The DMA moves HEAD past each entry once it no longer needs it from memory. The ring is empty when HEAD equals TAIL, so it holds at most SIZE - 1 entries.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 8 68
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - +0x00
+     - ADDR_L
+     - RW
+     - Ring base address [31:6]. Bits [5:0] read as zero.
+   * - +0x04
+     - ADDR_H
+     - RW
+     - [7:0] ring base address [39:32].
+   * - +0x08
+     - SIZE
+     - RW
+     - [15:0] entries, 2 to 65535.
+   * - +0x0C
+     - HEAD
+     - RO
+     - [15:0] next entry the DMA will read.
+   * - +0x10
+     - TAIL
+     - RW
+     - [15:0] one past the last entry software has written.
+   * - +0x14
+     - CTRL
+     - RW
+     - [0] ENABLE, [1] LAUNCH (launch-time release for this class), [2] QBV (the gate list controls this class), [3] CBS (credit-based shaper).
+
+ADDR_L, ADDR_H and SIZE can be written only while ENABLE is 0 and HEAD equals TAIL. Otherwise the write is refused with SLVERR. A soft TX reset sets HEAD and TAIL to 0.
+
+The transmit completion ring is one ring of 32-byte records shared by all classes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 8 68
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x0300
+     - TXC_ADDR_L
+     - RW
+     - Ring base address [31:5].
+   * - 0x0304
+     - TXC_ADDR_H
+     - RW
+     - [7:0] ring base address [39:32].
+   * - 0x0308
+     - TXC_SIZE
+     - RW
+     - [15:0] records, 2 to 65535.
+   * - 0x030C
+     - TXC_HEAD
+     - RW
+     - [15:0] next record software will read.
+   * - 0x0310
+     - TXC_TAIL
+     - RO
+     - [15:0] one past the last record written. It moves only after the write response of the record's burst.
+   * - 0x0314
+     - TXC_COALESCE
+     - RW
+     - [15:0] cycles a record may wait to join a burst. 0 writes each record as soon as a write ID is free.
+
+The completion ring is full when TXC_TAIL + 1 equals TXC_HEAD (modulo TXC_SIZE). Completions then wait inside the block, and releases stop once the internal completion queue is full. IRQ_TX_CAUSE[2] is set when the ring becomes full.
+
+Receive ring registers
+~~~~~~~~~~~~~~~~~~~~~~
+
+Receive ring r (0 to 3) has its registers at 0x0400 + 64r. Each ring has a buffer ring of 16-byte buffer descriptors and a completion ring of 32-byte records.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 8 66
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - +0x00
+     - BUF_ADDR_L
+     - RW
+     - Buffer ring base [31:4].
+   * - +0x04
+     - BUF_ADDR_H
+     - RW
+     - [7:0] buffer ring base [39:32].
+   * - +0x08
+     - BUF_SIZE
+     - RW
+     - [15:0] buffer descriptors, 2 to 65535.
+   * - +0x0C
+     - BUF_HEAD
+     - RO
+     - [15:0] next buffer descriptor the DMA will read.
+   * - +0x10
+     - BUF_TAIL
+     - RW
+     - [15:0] one past the last buffer descriptor posted.
+   * - +0x14
+     - CPL_ADDR_L
+     - RW
+     - Completion ring base [31:5].
+   * - +0x18
+     - CPL_ADDR_H
+     - RW
+     - [7:0] completion ring base [39:32].
+   * - +0x1C
+     - CPL_SIZE
+     - RW
+     - [15:0] records, 2 to 65535.
+   * - +0x20
+     - CPL_HEAD
+     - RW
+     - [15:0] next record software will read.
+   * - +0x24
+     - CPL_TAIL
+     - RO
+     - [15:0] one past the last record written.
+   * - +0x28
+     - CTRL
+     - RW
+     - [0] ENABLE.
+   * - +0x2C
+     - DROPS
+     - RO
+     - [31:0] frames for this ring discarded because it had no posted buffer. Cleared by a soft RX reset.
+
+Base addresses and sizes can be written only while ENABLE is 0. Otherwise the write is refused with SLVERR.
+
+.. list-table:: Receive steering
+   :header-rows: 1
+   :widths: 10 18 8 64
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x0500
+     - RX_PCP_MAP
+     - RW
+     - Bits [2p+1:2p] give the ring of VLAN-tagged frames with PCP p.
+   * - 0x0504
+     - RX_DEFAULT_RING
+     - RW
+     - [1:0] ring of untagged frames.
+   * - 0x0508
+     - RX_WC_TIMEOUT
+     - RW
+     - [15:0] cycles after which a partly filled write-combining buffer is written. Reset 256.
+
+PTP frames (EtherType 0x88F7, directly or behind one VLAN tag, found after decryption) always go to ring 0.
+
+Scheduler registers
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 24 8 58
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x0600
+     - CBS_CLASS
+     - RW
+     - [2:0] class of shaper 0, [10:8] class of shaper 1.
+   * - 0x0610, 0x0620
+     - CBSn_IDLE_SLOPE
+     - RW
+     - Credit gained per cycle while waiting, in 2^-16 bytes.
+   * - 0x0614, 0x0624
+     - CBSn_SEND_SLOPE
+     - RW
+     - Credit lost per cycle while sending, in 2^-16 bytes.
+   * - 0x0618, 0x0628
+     - CBSn_HI_CREDIT
+     - RW
+     - Signed upper credit limit in bytes.
+   * - 0x061C, 0x062C
+     - CBSn_LO_CREDIT
+     - RW
+     - Signed lower credit limit in bytes.
+   * - 0x0800
+     - GCL_ADMIN_BASE_NS
+     - RW
+     - [29:0] admin base time, nanoseconds.
+   * - 0x0804
+     - GCL_ADMIN_BASE_SEC_L
+     - RW
+     - Admin base time, seconds [31:0].
+   * - 0x0808
+     - GCL_ADMIN_BASE_SEC_H
+     - RW
+     - [15:0] admin base time, seconds [47:32].
+   * - 0x080C
+     - GCL_ADMIN_CYCLE_NS
+     - RW
+     - Admin cycle time in nanoseconds, 1 to 10^9.
+   * - 0x0810
+     - GCL_ADMIN_EXT_NS
+     - RW
+     - Admin cycle-time extension in nanoseconds.
+   * - 0x0814
+     - GCL_ADMIN_LEN
+     - RW
+     - [7:0] entries in the admin list, 1 to 128.
+   * - 0x0818
+     - GCL_ADMIN_GATES
+     - RW
+     - [7:0] gate states while no list is running.
+   * - 0x081C
+     - GCL_COMMIT
+     - W
+     - Writing 1 requests the admin list to become the operational list at the first cycle boundary at or after the admin base time.
+   * - 0x0820
+     - GCL_STATUS
+     - RO/W1C
+     - [0] PENDING (RO), [1] CANCELLED (W1C), [2] ERROR (W1C), [3] RUNNING (RO).
+   * - 0x0830 to 0x0840
+     - GCL_OPER_BASE_NS, GCL_OPER_BASE_SEC_L, GCL_OPER_BASE_SEC_H, GCL_OPER_CYCLE_NS, GCL_OPER_LEN
+     - RO
+     - The operational list's values.
+   * - 0x1000 + 8n
+     - GCL_ADMIN_GATES_n
+     - RW
+     - [7:0] gate states of admin entry n (0 to 127), bit c for class c, 1 open.
+   * - 0x1004 + 8n
+     - GCL_ADMIN_INTERVAL_n
+     - RW
+     - Time interval of admin entry n in nanoseconds.
+   * - 0x1400 + 8n, 0x1404 + 8n
+     - GCL_OPER_GATES_n, GCL_OPER_INTERVAL_n
+     - RO
+     - The operational list.
+
+A commit with GCL_ADMIN_LEN outside 1 to 128, a cycle time outside 1 to 10^9, or a base time with seconds of 2^33 or more sets ERROR and IRQ_SYS_CAUSE[2] and changes nothing.
+
+SA tables
+~~~~~~~~~
+
+The SA tables exist twice. Software writes the shadow copy, and a write of SA_COMMIT copies every entry that was written since the last commit (a dirty entry) into the active copy in one cycle. Reads return the shadow copy. The units use only the active copy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 8 62
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x2000 + 16s
+     - TX_SC_CTRL_s
+     - RW
+     - Transmit SC s (0 to 7): [0] ENABLE, [2:1] ENCODING_AN, [3] INCLUDE_SCI, [4] ES, [5] SCB, [6] CONFIDENTIALITY, [9:8] OFFSET (0 for 0 bytes, 1 for 30, 2 for 50).
+   * - 0x2004 + 16s
+     - TX_SC_SCI_L_s
+     - RW
+     - SCI bits [31:0]. The SCI is transmitted most significant byte first.
+   * - 0x2008 + 16s
+     - TX_SC_SCI_H_s
+     - RW
+     - SCI bits [63:32].
+   * - 0x2100 + 4k
+     - TX_SA_k
+     - RW
+     - Transmit SA in slot k = 4s + a: [0] IN_USE, [5:4] SUITE (0 GCM-AES-128, 1 GCM-AES-256, 2 GCM-AES-XPN-128, 3 GCM-AES-XPN-256).
+   * - 0x2200 + 16s
+     - RX_SC_CTRL_s
+     - RW
+     - Receive SC s (0 to 15): [0] ENABLE.
+   * - 0x2204 + 16s, 0x2208 + 16s
+     - RX_SC_SCI_L_s, RX_SC_SCI_H_s
+     - RW
+     - SCI of the receive SC.
+   * - 0x2300 + 4k
+     - RX_SA_k
+     - RW
+     - Receive SA of SC s, AN a, at k = 4s + a: [0] IN_USE, [5:4] SUITE.
+   * - 0x2400
+     - SA_COMMIT
+     - W
+     - Writing 1 commits the shadow tables.
+   * - 0x2404
+     - SA_STATUS
+     - RO/W1C
+     - [0] COMMIT_BUSY (RO), [1] COMMIT_REFUSED (W1C).
+   * - 0x2408
+     - RX_SECY_CTRL
+     - RW
+     - [1:0] VALIDATE_FRAMES (0 Disabled, 1 Check, 2 Strict), [4] REPLAY_PROTECT. Reset: Strict, replay protection on.
+   * - 0x240C
+     - RX_REPLAY_WINDOW
+     - RW
+     - Replay window in packets.
+   * - 0x2410
+     - TX_PN_EXHAUSTED
+     - RO
+     - Bit k set when transmit SA k has used its last PN.
+
+A commit is refused as a whole, with COMMIT_REFUSED set and nothing copied, when a dirty SA entry has IN_USE set but its key slot holds no installed key (see the key registers). Every commit that changes a receive SA entry increments that entry's generation number, which frames in flight are checked against.
+
+Key install
+~~~~~~~~~~~
+
+Keys are written into write-only storage. Key slot 4s + a is transmit SC s, AN a (0 to 31), and key slot 32 + 4s + a is receive SC s, AN a (32 to 95).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 8 60
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x2500 + 4i
+     - KEY_WORD_i
+     - W
+     - Key bits [32i+31:32i], i = 0 to 7. A 128-bit key uses words 0 to 3. The key is used with its bit 255 (or 127) as the first bit of the AES key.
+   * - 0x2520
+     - KEY_SSCI
+     - W
+     - SSCI for the XPN suites.
+   * - 0x2524 + 4i
+     - KEY_SALT_i
+     - W
+     - Salt bits [32i+31:32i], i = 0 to 2.
+   * - 0x2530, 0x2534
+     - KEY_INIT_PN_L, KEY_INIT_PN_H
+     - W
+     - First PN of the SA (normally 1).
+   * - 0x2538
+     - KEY_INSTALL
+     - W
+     - [6:0] slot, [9:8] suite. Starts the install.
+   * - 0x253C
+     - KEY_STATUS
+     - RO/W1C
+     - [0] BUSY (RO), [1] DONE (W1C), [2] REFUSED (W1C).
+   * - 0x2540
+     - SA_PN_SELECT
+     - RW
+     - [6:0] slot whose next PN SA_PN_L and SA_PN_H return.
+   * - 0x2544, 0x2548
+     - SA_PN_L, SA_PN_H
+     - RO
+     - Next PN of the selected SA.
+
+An install writes the key, SSCI and salt into the slot, derives H = E(K, 0) and H squared, and marks the slot installed. For a transmit slot it also loads the SA's next PN with KEY_INIT_PN, and for a receive slot the SA's next PN. This is the only way the next PN of an SA is set: table commits never change it, so an SA that is taken out of use and put back keeps counting and never repeats a PN under one key. An install into a slot whose active SA entry has IN_USE set, or while BUSY is set, is refused with SLVERR, REFUSED and IRQ_SYS_CAUSE[3]. KEY_WORD, KEY_SSCI and KEY_SALT read as zero, and are cleared when an install completes.
+
+Counters
+~~~~~~~~
+
+The 802.1AE and MAC counters are read at 0x4000 + 8n (low word) and 0x4004 + 8n (high word).
+
+Memory structures
+-----------------
+
+All structures in host memory are little endian. Byte offset 0 of a structure is the lowest address. The packed structures ``tx_desc_t``, ``tx_cpl_t``, ``rx_bufdesc_t`` and ``rx_cpl_t`` of the package hold the same layouts with byte 0 in bits [7:0].
+
+Transmit descriptor
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Transmit descriptor, 64 bytes
+   :header-rows: 1
+   :widths: 10 8 22 60
+
+   * - Offset
+     - Bytes
+     - Field
+     - Meaning
+   * - 0x00
+     - 8 each
+     - BUF0_ADDR to BUF3_ADDR
+     - Byte addresses of up to four gather buffers, at 0x00, 0x08, 0x10 and 0x18. Any alignment. Bits above 39 must be zero.
+   * - 0x20
+     - 2 each
+     - BUF0_LEN to BUF3_LEN
+     - Buffer lengths in bytes, at 0x20, 0x22, 0x24 and 0x26.
+   * - 0x28
+     - 2
+     - FRAME_LEN
+     - Frame length in bytes from the destination address to the end of the payload, FCS excluded, 60 to 1,996.
+   * - 0x2A
+     - 1
+     - NUM_BUFFERS
+     - 1 to 4 gather buffers, or 0 for an inline frame.
+   * - 0x2B
+     - 1
+     - FLAGS
+     - [0] LAUNCH (LAUNCH_TIME is valid), [1] MACSEC (protect with the SC's SA), [2] INLINE.
+   * - 0x2C
+     - 1
+     - SC
+     - Transmit SC, 0 to 7.
+   * - 0x2E
+     - 2
+     - COOKIE
+     - Returned unchanged in the completion record.
+   * - 0x30
+     - 8
+     - LAUNCH_SEC
+     - Launch time, seconds, below 2^33.
+   * - 0x38
+     - 4
+     - LAUNCH_NS
+     - Launch time, nanoseconds, below 10^9.
+   * - 0x3C
+     - 4
+     - LAUNCH_FRAC
+     - Launch time, fraction in 2^-32 ns.
+
+An inline frame (NUM_BUFFERS 0 and FLAGS.INLINE) of at most 192 bytes is carried in the ring itself, in the ceil(FRAME_LEN / 64) entries that follow its descriptor, starting at byte 0 of the first of them. These entries belong to the frame and HEAD moves past them with it.
+
+A descriptor is malformed, and completes with status DESC_ERROR without sending anything, when NUM_BUFFERS is above 4, NUM_BUFFERS is 0 without INLINE, an inline FRAME_LEN is above 192, the buffer lengths do not add up to FRAME_LEN, FRAME_LEN is outside 60 to 1,996, SC is above 7, or LAUNCH is set with LAUNCH_SEC of 2^33 or more or LAUNCH_NS of 10^9 or more. A frame whose buffer read returns an error response completes with status BUS_ERROR.
+
+Transmit completion record
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Transmit completion record, 32 bytes
+   :header-rows: 1
+   :widths: 10 8 16 66
+
+   * - Offset
+     - Bytes
+     - Field
+     - Meaning
+   * - 0x00
+     - 1
+     - STATUS
+     - 0 OK, 1 LATE, 2 GATE, 3 TOO_LONG, 4 NO_SA, 5 BUS_ERROR, 6 DESC_ERROR, 7 ABORTED.
+   * - 0x01
+     - 1
+     - RING
+     - Class of the ring.
+   * - 0x02
+     - 1
+     - SC
+     - SC from the descriptor.
+   * - 0x03
+     - 1
+     - AN
+     - AN the frame was sent with.
+   * - 0x04
+     - 2
+     - DESC_INDEX
+     - Ring index of the descriptor.
+   * - 0x06
+     - 2
+     - COOKIE
+     - From the descriptor.
+   * - 0x08
+     - 8
+     - PN
+     - PN the frame was sent with. Zero when no PN was allocated.
+   * - 0x10
+     - 8
+     - TS_SEC
+     - SFD time, seconds.
+   * - 0x18
+     - 4
+     - TS_NS
+     - SFD time, nanoseconds.
+   * - 0x1C
+     - 4
+     - TS_FRAC
+     - SFD time, fraction. The timestamp is zero for a frame that was not sent.
+
+Records are written in decision order, which is the order in which the scheduler released or rejected the frames. Within one ring this is ring order.
+
+Receive buffer descriptor
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Receive buffer descriptor, 16 bytes
+   :header-rows: 1
+   :widths: 10 8 16 66
+
+   * - Offset
+     - Bytes
+     - Field
+     - Meaning
+   * - 0x00
+     - 8
+     - BUF_ADDR
+     - Buffer address, 64-byte aligned.
+   * - 0x08
+     - 4
+     - BUF_LEN
+     - Buffer length in bytes, a multiple of 64, at least 2,048.
+
+Frames are packed into the current buffer of their ring. Each frame starts at a 64-byte aligned offset, directly after the previous frame of that ring rounded up to 64 bytes. A frame that does not fit into the rest of the buffer goes to the start of the next buffer, and the rest of the old buffer stays unused. A buffer is given back to software when its last frame's completion has been written.
+
+Receive completion record
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Receive completion record, 32 bytes
+   :header-rows: 1
+   :widths: 10 8 16 66
+
+   * - Offset
+     - Bytes
+     - Field
+     - Meaning
+   * - 0x00
+     - 2
+     - BUF_INDEX
+     - Buffer descriptor index the frame was written into.
+   * - 0x02
+     - 2
+     - BUF_OFFSET
+     - Byte offset of the frame in that buffer.
+   * - 0x04
+     - 2
+     - LENGTH
+     - Frame length in bytes after the SecTAG and ICV were removed, FCS excluded.
+   * - 0x06
+     - 1
+     - VERDICT
+     - 0 OK, 1 UNCHECKED, 2 DELAYED, 4 INVALID, 5 NOT_VALID, 7 UNUSED_SA, 8 NOT_USING_SA, 9 UNTAGGED.
+   * - 0x07
+     - 1
+     - FLAGS
+     - [0] PTP, [1] VLAN, [2] MACSEC, [3] DECRYPTED, [4] BUS_ERROR.
+   * - 0x08
+     - 1
+     - SC
+     - Receive SC that matched.
+   * - 0x09
+     - 1
+     - AN
+     - AN from the SecTAG.
+   * - 0x0A
+     - 1
+     - RING
+     - Ring the frame was steered to.
+   * - 0x0B
+     - 1
+     - CAUSE
+     - Counter that the frame incremented (the verdict code of the counters table).
+   * - 0x0C
+     - 4
+     - PN
+     - PN field of the SecTAG.
+   * - 0x10
+     - 8
+     - TS_SEC
+     - SFD timestamp, seconds.
+   * - 0x18
+     - 4
+     - TS_NS
+     - SFD timestamp, nanoseconds.
+   * - 0x1C
+     - 4
+     - TS_FRAC
+     - SFD timestamp, fraction.
+
+Only delivered frames get a completion record. A completion record is written only after every data write of its frame has its write response, and the records of one ring are in frame order.
+
+Time and timing
+---------------
+
+Time formats
+~~~~~~~~~~~~
+
+PTP time is {seconds (48 bits), nanoseconds (30 bits, below 10^9), fraction (32 bits, in 2^-32 ns)}. Flat time is {nanoseconds (64 bits), fraction (32 bits)} and equals seconds x 10^9 + nanoseconds, with the same fraction. The clock keeps both in lockstep. Every cycle it adds the increment {ns (8 bits), fraction (32 bits)}, nominally 2.56 ns (0x02_8F5C28F6).
+
+Launch times and gate-list base times are accepted only with seconds below 2^33 (about 272 years). A descriptor beyond that completes as DESC_ERROR and a gate-list commit beyond it sets GCL_STATUS.ERROR. Within this range the flat time never wraps, so every compare is a plain unsigned compare.
+
+Time now and time ahead
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The clock keeps two copies. Time now is what software reads and what every timestamp uses. Time ahead runs exactly A = TX_LATENCY + SCHED_DEPTH cycles ahead of time now, so the value of time ahead in cycle t equals the value of time now in cycle t + A. The scheduler and the gate-list cycle timer use time ahead.
+
+An adjustment (a new increment, a rate in ppb, a step, a slew or a set) reaches time ahead in the cycle after its register write and time now exactly A cycles later. A frame that is already released is therefore timed and timestamped against one consistent clock. The write response of an adjustment is held until the adjustment has reached time now, and the register block accepts no other access meanwhile, so at most one adjustment is in flight. A slew adds its amount in equal parts over SLEW_CYCLES cycles, with the remainder added in the last cycle.
+
+A step or rate change that arrives while a released frame is still on the wire is held until time ahead reaches the end of the last released frame, and is then applied before the next release decision (and to time now A cycles later). This keeps the tail of a frame inside the gate window that its release was checked against. The hold ends at most one maximum frame time (1.64 us at 10 Gb/s) after the write.
+
+Byte time and SFD time
+~~~~~~~~~~~~~~~~~~~~~~
+
+The byte time follows the increment of the cycle concerned. At 25 Gb/s it is floor(increment / 8) and at 10 Gb/s floor(increment x 5 / 16), both in units of 2^-32 ns (0.32 ns and 0.8 ns at the nominal rate).
+
+A frame that starts with /S/ in lane 0 carries its SFD in lane 7 of the same word. A frame that starts with /S/ in lane 4 carries its SFD in lane 3 of the next valid word. The SFD time of a transmitted frame is the time now of the cycle in which the word carrying the SFD is at ``xgmii_txd``, plus the SFD lane times the byte time, with carries from the fraction into nanoseconds and from nanoseconds into seconds. The transmit completion record carries this value.
+
+The receive timestamp is computed the same way from the cycle in which the word carrying the SFD was at ``xgmii_rxd`` with ``xgmii_rx_valid`` high. The receive completion record carries it.
+
+Release-to-SFD latency
+~~~~~~~~~~~~~~~~~~~~~~
+
+A frame is released in one cycle, and the word carrying its SFD reaches the pins exactly L cycles later, where L is the TX_LATENCY register. L is the same for every cipher suite, confidentiality offset, SecTAG form, frame length, start lane, link rate and receive load, and is at most 32. For a lane-0 start the /S/ word is the SFD word. For a lane-4 start the /S/ word is the valid word before it.
+
+Launch rounding
+~~~~~~~~~~~~~~~
+
+The possible SFD times are the start positions: two per valid word (lane 0 and lane 4 starts), 1.28 ns apart at 25 Gb/s and the nominal rate. A frame of a class with CTRL.LAUNCH set and a descriptor with FLAGS.LAUNCH is released at the position whose SFD time is nearest its launch time. Each position owns the half-open interval from half way to the previous position up to, but not including, half way to the next one. At 25 Gb/s, for a decision that sees time ahead T and byte time b, the lane-4 position of that word has SFD time T + 3b and owns [T + b, T + 5b), and its lane-0 position has SFD time T + 7b and owns [T + 5b, T + 9b).
+
+At the nominal rate this places every SFD within +/-0.64 ns of its launch time. With a positive rate adjustment the positions are more than 1.28 ns of clock time apart, and the bound becomes a quarter of the increment (0.64064 ns at +1000 ppm). At 10 Gb/s only valid words carry positions, the largest distance between positions is 4.48 ns, and the bound is +/-2.24 ns.
+
+A launch-time frame completes as LATE when its launch time belongs to a position that has already passed when the frame reaches the head of its queue. A frame of another class is released only if its end, gap included and rounded up to the next position, is no later than the /S/ position of the earliest pending launch-time frame.
+
+Wire length
+~~~~~~~~~~~
+
+The scheduler counts each frame on the wire as FRAME_LEN + 4 (FCS) + 8 (preamble and SFD) + 12 (minimum gap) bytes, plus 8 (SecTAG), 8 more with an SCI, and 16 (ICV) for a MACsec frame. The SecTAG form and AN are taken from the active SC table when the frame is released, and the frame is built with exactly those values even when a table commit follows.
+
+Gate list
+~~~~~~~~~
+
+The gate list follows the cycle timer and list-change state machines of IEEE Std 802.1Q-2022, clause 8.6.9. A committed admin list becomes the operational list at the first cycle boundary at or after the admin base time. When the base time is in the past, the block computes the first boundary after time ahead with a sequential unit in the background, while the running list keeps controlling the gates, and then schedules the change from the result. A write to any admin register or admin list entry while a change is pending cancels that change, sets GCL_STATUS.CANCELLED and IRQ_SYS_CAUSE[1], and the list in force keeps running. A new commit is needed.
+
+A frame of a Qbv class is released only when its gate is open and its whole wire length ends no later than the gate's close, the exact end of the entry plus the time the gate stays open in the following entries. A launch-time frame whose gate is closed at its launch time, or which cannot finish before the close, completes as GATE. A frame longer than any open window of its class completes as TOO_LONG. No byte leaves while its class's gate is closed.
+
+10 Gb/s word pattern
+~~~~~~~~~~~~~~~~~~~~
+
+At 10 Gb/s the block sends a word in phases 0 and 2 of a free-running modulo-5 counter, so ``xgmii_tx_valid`` repeats the pattern 1, 0, 1, 0, 0. The counter runs from the hard reset and is not affected by soft resets or rate changes.
+
+Resets
+------
+
+The hard reset (``rst_n`` low) resets the whole block. After it ends, the counter memories are cleared one row per cycle for SWEEP_CYCLES cycles (STATUS.SWEEP_BUSY). Receive input is ignored and counter reads wait until the sweep ends. Register accesses are accepted from the first cycle after ``rst_n`` goes high.
+
+A soft reset clears one direction and leaves everything else running.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Reset
+     - Clears
+     - Keeps
+   * - Hard reset
+     - Everything, including keys, SA tables, PN state, gate lists, the clock and the counters.
+     - Nothing.
+   * - TX soft reset
+     - Descriptor prefetch, staging, page store, class queues, the completion queue, the transmit ring HEAD and TAIL and TXC_HEAD and TXC_TAIL.
+     - Registers other than those, SA tables, keys, PN state, the gate lists, the clock and the receive direction.
+   * - RX soft reset
+     - The receive frame buffer and records, write combining, the receive ring heads and tails, and DROPS.
+     - Registers other than those, SA tables, keys, PN state, the replay state, the clock and the transmit direction.
+
+A TX soft reset first stops new releases and new AXI requests of the transmit DMA. It then waits until every outstanding transmit AXI transaction has completed and the frame on the wire has ended with its /T/, and only then clears. An RX soft reset stops the receive DMA, waits for its outstanding AXI transactions, drops the frame being received, and then clears. STATUS shows each soft reset until it has finished, and the CTRL bit clears itself at the same time.
+
+No port accepts a transfer while the logic behind it is in reset. The AXI4-Lite ready signals are low during the hard reset. The transmit pins send idles, receive input is ignored, and the DMA of a direction in soft reset issues nothing new.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Outcome
+   * - Key install into a slot whose active SA entry is in use
+     - Refused with SLVERR, KEY_STATUS.REFUSED and IRQ_SYS_CAUSE[3]. Nothing is written.
+   * - Key install while another install is busy
+     - Refused in the same way.
+   * - SA commit while frames of a changed SA are in flight
+     - A transmit frame is built with the SecTAG form and AN its release used. A receive frame whose SA generation changed while it was in flight is handled as a frame with no usable SA.
+   * - SA commit naming an SA without an installed key
+     - The whole commit is refused (SA_STATUS.COMMIT_REFUSED) and nothing is copied.
+   * - SA taken out of use and put back without a new key
+     - Its next PN is kept, so no PN repeats under one key. Only a key install loads the next PN.
+   * - Transmit SA exhausts its PNs while frames of its SC are queued
+     - The SA stops after its last PN, TX_PN_EXHAUSTED and IRQ_SYS_CAUSE[0] are set, and later frames of the SC complete as NO_SA until the encoding AN is changed to an SA in use.
+   * - Admin gate-list write while a change is pending
+     - The pending change is cancelled (GCL_STATUS.CANCELLED, IRQ_SYS_CAUSE[1]) and the running list keeps running.
+   * - Gate-list commit while a change is pending
+     - The new commit replaces the pending one.
+   * - Step, slew or rate write while another adjustment is in flight
+     - Cannot happen. The register block accepts no access until the first has reached time now.
+   * - Time read during a step
+     - The read is accepted only after the step has reached time now, so it returns the stepped time.
+   * - Ring TAIL write while the DMA reads the ring
+     - The order is free. The DMA samples TAIL as a whole 16-bit value and fetches only entries below the value it sampled.
+   * - Ring base or size write while the ring is enabled
+     - Refused with SLVERR.
+   * - TXC_HEAD write while records are being written
+     - The order is free. A record is written only when the ring has room by the value of TXC_HEAD sampled before its burst.
+   * - Counter read during an update
+     - The read returns the value before or after the update, never a mix. Both halves of a 64-bit counter come from one snapshot taken at the low-word read.
+   * - Receive frame for a ring with no posted buffer
+     - The frame is discarded and counted in that ring's DROPS, and IRQ_RX_CAUSE[2] is set. Frames for other rings are not delayed.
+   * - Soft reset while an adjustment is pending
+     - The adjustment completes. Soft resets never touch the clock.
+
+Receive rules
+-------------
+
+The receive path applies the secure frame verification of IEEE Std 802.1AE-2018, clause 10.6, and counts as in clause 10.7. Every frame is decided at its in-order commit, against the SA state as it is at that moment, so every result and counter equals a one-frame-at-a-time implementation. The next PN and the lowest acceptable PN (next PN minus RX_REPLAY_WINDOW, at least 1) change only when a frame with a valid ICV commits. For the XPN suites the upper 32 bits of the PN are recovered from the lowest acceptable PN. When the commit recovers different upper bits than the decryption used, the frame is treated as having a bad ICV.
+
+The checks are made in this order, and the first that applies decides the frame.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Condition
+     - Strict
+     - Check
+     - Disabled
+   * - FCS or length error
+     - Discard
+     - Discard
+     - Discard
+   * - No SecTAG
+     - Discard, NoTag
+     - Deliver, UNTAGGED
+     - Deliver, UNTAGGED
+   * - Malformed SecTAG
+     - Discard, BadTag
+     - Discard, BadTag
+     - Discard, BadTag
+   * - Unknown SCI or no SA in use for the AN (also an SA replaced in flight)
+     - Discard, NoSA
+     - Discard if C = 1, NoSA, else deliver UNUSED_SA
+     - Discard if C = 1, NoSA, else deliver UNUSED_SA
+   * - Disabled mode
+     - 
+     - 
+     - Deliver with SecTAG and ICV removed if C = 0, UNCHECKED. A frame with C = 1 is discarded as NOT_VALID.
+   * - PN below the lowest acceptable PN, with REPLAY_PROTECT
+     - Discard, Late
+     - Discard, Late
+     - 
+   * - ICV not valid
+     - Discard, NotValid
+     - Discard if C = 1, NotValid, else deliver INVALID
+     - 
+   * - PN below the lowest acceptable PN, without REPLAY_PROTECT
+     - Deliver, DELAYED
+     - Deliver, DELAYED
+     - 
+   * - Otherwise
+     - Deliver, OK
+     - Deliver, OK
+     - 
+
+The Late test comes before the ICV result, so a replayed frame with a bad ICV counts as Late. A frame that starts while the receive buffer or the record queue lacks room for a maximum-length frame is discarded whole and counted as Overrun.
