@@ -1,0 +1,2 @@
+rtl/csr/chk/ul_csr_chk.sv
+rtl/csr/chk/ul_csr_bind.sv
