@@ -147,12 +147,12 @@ No burst crosses a 4 KB boundary. Reads may return out of order across IDs and i
      - 1
      - AXI4-Lite handshakes for AW, W, B, AR and R.
 
-The register block handles one transaction at a time, in the order the address handshakes complete. Reads and writes are not reordered, so a read that is issued after a write's response sees that write. All ready signals are low while ``rst_n`` is low.
+The register block handles one transaction at a time, in the order the address handshakes complete. When a read and a write are offered in the same cycle they are taken alternately. Reads and writes are not reordered, so a read that is issued after a write's response sees that write. All ready signals are low while ``rst_n`` is low. A refused write has no effect other than the status bits its register names.
 
 Registers
 ---------
 
-Registers are 32 bits wide. RW registers read back what was written, RO registers ignore writes, W1C bits are cleared by writing 1, W registers read as zero, and SC bits clear themselves. Reserved bits read as zero. Reset values are zero unless stated.
+Registers are 32 bits wide. RW registers read back what was written, RO registers ignore writes, W1C bits are cleared by writing 1, W registers read as zero, and SC bits clear themselves. Reserved bits read as zero. Reset values are zero unless stated. Plain registers and W1C bits honour the byte strobes. ADJ_PPB, STEP_NS and SLEW_NS take the whole word when any strobe is set. A field written with an encoding the table does not list (OFFSET 3, VALIDATE_FRAMES 3) is refused with SLVERR.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -176,7 +176,7 @@ Global registers
    * - 0x0008
      - CTRL
      - RW
-     - [0] TX_ENABLE, [1] RX_ENABLE, [2] RATE_10G, [4] TX_SOFT_RESET (SC), [5] RX_SOFT_RESET (SC). RATE_10G may be changed only while TX_ENABLE and RX_ENABLE are 0.
+     - [0] TX_ENABLE, [1] RX_ENABLE, [2] RATE_10G, [4] TX_SOFT_RESET (SC), [5] RX_SOFT_RESET (SC). A write that changes RATE_10G while TX_ENABLE or RX_ENABLE is 1 is refused with SLVERR. The soft-reset bits read 1 until the reset has finished.
    * - 0x000C
      - STATUS
      - RO
@@ -192,7 +192,7 @@ Global registers
    * - 0x0018
      - SWEEP_CYCLES
      - RO
-     - Length of the counter sweep after hard reset, in cycles.
+     - Length of the counter sweep after hard reset, in cycles (1024).
    * - 0x0020
      - IRQ_TX_CAUSE
      - W1C
@@ -254,7 +254,7 @@ The clock keeps PTP time (48-bit seconds, 30-bit nanoseconds, 32-bit fraction of
    * - 0x0114
      - INCR_NS
      - RW
-     - [7:0] whole nanoseconds of the increment, reset 2. A write applies {INCR_NS, INCR_FRAC} as the new increment.
+     - [7:0] whole nanoseconds of the increment, reset 2. A write applies {INCR_NS, INCR_FRAC} as the new increment. INCR_NS and INCR_FRAC read back what was written, also after an ADJ_PPB write.
    * - 0x0118
      - ADJ_PPB
      - W
@@ -270,11 +270,11 @@ The clock keeps PTP time (48-bit seconds, 30-bit nanoseconds, 32-bit fraction of
    * - 0x0124
      - SLEW_CYCLES
      - RW
-     - Duration of a slew in cycles, at least 1.
+     - Duration of a slew in cycles. Reset 1. A write of 0 is refused with SLVERR.
    * - 0x0128 to 0x0134
      - SET_FRAC, SET_NS, SET_SEC_L, SET_SEC_H
      - RW
-     - Time loaded by PHC_CTRL.SET.
+     - Time loaded by PHC_CTRL.SET. A SET with SET_NS of 10^9 or more is refused with SLVERR, and the enable bits of that write are not taken either.
    * - 0x0138
      - PHC_CTRL
      - RW
@@ -338,7 +338,7 @@ Class c has its descriptor ring registers at 0x0200 + 32c. A ring is a circular 
      - RW
      - [0] ENABLE, [1] LAUNCH (launch-time release for this class), [2] QBV (the gate list controls this class), [3] CBS (credit-based shaper).
 
-ADDR_L, ADDR_H and SIZE can be written only while ENABLE is 0 and HEAD equals TAIL. Otherwise the write is refused with SLVERR. A soft TX reset sets HEAD and TAIL to 0.
+ADDR_L, ADDR_H and SIZE can be written only while ENABLE is 0 and HEAD equals TAIL. Otherwise the write is refused with SLVERR. A SIZE outside 2 to 65535 and a TAIL at or above SIZE are refused in the same way. A soft TX reset sets HEAD and TAIL to 0.
 
 The transmit completion ring is one ring of 32-byte records shared by all classes.
 
@@ -375,7 +375,7 @@ The transmit completion ring is one ring of 32-byte records shared by all classe
      - RW
      - [15:0] cycles a record may wait to join a burst. 0 writes each record as soon as a write ID is free.
 
-The completion ring is full when TXC_TAIL + 1 equals TXC_HEAD (modulo TXC_SIZE). Completions then wait inside the block, and releases stop once the internal completion queue is full. IRQ_TX_CAUSE[2] is set when the ring becomes full.
+TXC_ADDR_L, TXC_ADDR_H and TXC_SIZE can be written only while CTRL.TX_ENABLE is 0, and a TXC_HEAD at or above TXC_SIZE is refused, each with SLVERR. Configure the completion ring before you enable transmission. The completion ring is full when TXC_TAIL + 1 equals TXC_HEAD (modulo TXC_SIZE). Completions then wait inside the block, and releases stop once the internal completion queue is full. IRQ_TX_CAUSE[2] is set when the ring becomes full.
 
 Receive ring registers
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -439,7 +439,7 @@ Receive ring r (0 to 3) has its registers at 0x0400 + 64r. Each ring has a buffe
      - RO
      - [31:0] frames for this ring discarded because it had no posted buffer. Cleared by a soft RX reset.
 
-Base addresses and sizes can be written only while ENABLE is 0. Otherwise the write is refused with SLVERR.
+Base addresses and sizes can be written only while ENABLE is 0. Otherwise the write is refused with SLVERR, as are sizes outside 2 to 65535 and a BUF_TAIL or CPL_HEAD at or above its ring's size.
 
 .. list-table:: Receive steering
    :header-rows: 1
@@ -548,7 +548,7 @@ Scheduler registers
      - RO
      - The operational list.
 
-A commit with GCL_ADMIN_LEN outside 1 to 128, a cycle time outside 1 to 10^9, or a base time with seconds of 2^33 or more sets ERROR and IRQ_SYS_CAUSE[2] and changes nothing.
+A commit with GCL_ADMIN_LEN outside 1 to 128, a cycle time outside 1 to 10^9, a base time with nanoseconds of 10^9 or more, or seconds of 2^33 or more is refused with SLVERR, sets ERROR and IRQ_SYS_CAUSE[2], and changes nothing. After the hard reset the admin list is cleared to zero over 128 cycles, and gate-list accesses wait until that has finished. GCL_ADMIN_GATES resets to zero, so every gate of a Qbv class is closed until a list runs.
 
 SA tables
 ~~~~~~~~~
@@ -612,7 +612,7 @@ The SA tables exist twice. Software writes the shadow copy, and a write of SA_CO
      - RO
      - Bit k set when transmit SA k has used its last PN.
 
-A commit is refused as a whole, with COMMIT_REFUSED set and nothing copied, when a dirty SA entry has IN_USE set but its key slot holds no installed key (see the key registers). Every commit that changes a receive SA entry increments that entry's generation number, which frames in flight are checked against.
+A commit is refused as a whole, with SLVERR, COMMIT_REFUSED set and nothing copied, when a dirty SA entry has IN_USE set but its key slot holds no installed key (see the key registers). The commit finishes within the register access, so COMMIT_BUSY always reads 0. Every commit that changes the IN_USE or SUITE field of a receive SA entry increments that entry's generation number, which frames in flight are checked against.
 
 Key install
 ~~~~~~~~~~~
@@ -658,14 +658,14 @@ Keys are written into write-only storage. Key slot 4s + a is transmit SC s, AN a
    * - 0x2544, 0x2548
      - SA_PN_L, SA_PN_H
      - RO
-     - Next PN of the selected SA.
+     - Next PN of the selected SA. A read of SA_PN_L takes a snapshot of the 64-bit value, and SA_PN_H returns its upper half.
 
-An install writes the key, SSCI and salt into the slot, derives H = E(K, 0) and H squared, and marks the slot installed. For a transmit slot it also loads the SA's next PN with KEY_INIT_PN, and for a receive slot the SA's next PN. This is the only way the next PN of an SA is set: table commits never change it, so an SA that is taken out of use and put back keeps counting and never repeats a PN under one key. An install into a slot whose active SA entry has IN_USE set, or while BUSY is set, is refused with SLVERR, REFUSED and IRQ_SYS_CAUSE[3]. KEY_WORD, KEY_SSCI and KEY_SALT read as zero, and are cleared when an install completes.
+An install writes the key, SSCI and salt into the slot, derives H = E(K, 0) and H squared, and marks the slot installed. For a transmit slot it also loads the SA's next PN with KEY_INIT_PN, and for a receive slot the SA's next PN. This is the only way the next PN of an SA is set: table commits never change it, so an SA that is taken out of use and put back keeps counting and never repeats a PN under one key. An install into a slot whose active SA entry has IN_USE set, into a slot of 96 or above, or while BUSY is set, is refused with SLVERR, REFUSED and IRQ_SYS_CAUSE[3]. A write to KEY_WORD, KEY_SSCI, KEY_SALT or KEY_INIT_PN while BUSY is set is refused with SLVERR only. DONE clears when the next install starts. KEY_WORD, KEY_SSCI and KEY_SALT read as zero and are cleared when an install completes. KEY_INIT_PN keeps its value.
 
 Counters
 ~~~~~~~~
 
-The 802.1AE and MAC counters are read at 0x4000 + 8n (low word) and 0x4004 + 8n (high word).
+The 802.1AE and MAC counters are read at 0x4000 + 8n (low word) and 0x4004 + 8n (high word), n = 0 to 4095. A read of the low word takes a snapshot of the 64-bit counter, and a read of the high word of the same counter returns the snapshot's upper half. A high-word read of another counter reads it afresh. Writes to the window are ignored. A read that gets no answer from the counter memories within 64 cycles returns SLVERR.
 
 Memory structures
 -----------------
@@ -932,7 +932,7 @@ At 10 Gb/s the block sends a word in phases 0 and 2 of a free-running modulo-5 c
 Resets
 ------
 
-The hard reset (``rst_n`` low) resets the whole block. After it ends, the counter memories are cleared one row per cycle for SWEEP_CYCLES cycles (STATUS.SWEEP_BUSY). Receive input is ignored and counter reads wait until the sweep ends. Register accesses are accepted from the first cycle after ``rst_n`` goes high.
+The hard reset (``rst_n`` low) resets the whole block. After it ends, the counter memories are cleared one row per cycle for SWEEP_CYCLES cycles (STATUS.SWEEP_BUSY). Receive input is ignored and counter reads wait until the sweep ends. A register access may be offered in the first cycle after ``rst_n`` goes high. Its handshake completes one cycle later, because the ready signals come from flops.
 
 A soft reset clears one direction and leaves everything else running.
 
