@@ -11,7 +11,7 @@ package ul_pkg;
   localparam int unsigned TX_LATENCY = 26;
 
   // Scheduler pipeline depth, so time ahead leads time now by AHEAD_CYCLES
-  localparam int unsigned SCHED_DEPTH = 5;
+  localparam int unsigned SCHED_DEPTH = 7;
   localparam int unsigned AHEAD_CYCLES = TX_LATENCY + SCHED_DEPTH;
 
   // Time formats
