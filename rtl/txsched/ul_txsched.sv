@@ -1,17 +1,478 @@
-// Placeholder for ul_txsched
+// TX scheduler, release core
 
 module ul_txsched
   import ul_pkg::*;
 (
-  input  logic                    clk,
-  input  logic                    rst_n,
-  ul_cfg_if.txsched               cfg,
-  ul_time_if.user                 time_bus,
-  ul_head_if.sched                heads,
-  ul_rel_if.sched                 release_bus,
-  ul_sfd_if.sched                 sfd,
-  ul_txcpl_if.sched               tx_cpl,
-  ul_txpace_if.user               pace
+    input logic             clk,
+    input logic             rst_n,
+          ul_cfg_if.txsched cfg,
+          ul_time_if.user   time_bus,
+          ul_head_if.sched  heads,
+          ul_rel_if.sched   release_bus,
+          ul_sfd_if.sched   sfd,
+          ul_txcpl_if.sched tx_cpl,
+          ul_txpace_if.user pace
 );
+
+  // Cycles from the time-ahead sample to the command, which the package must match
+  localparam int unsigned PIPE_DEPTH = 7;
+
+  // Time differences keep 16 bits of ns and the whole fraction
+  localparam int unsigned DELTA_NS_W = 16;
+  localparam int unsigned DELTA_W = DELTA_NS_W + FRAC_W;
+  localparam int unsigned CHUNK_W = 32;
+  localparam int unsigned POS_W = 12;
+  localparam int unsigned MPOS_W = 10;
+  localparam int unsigned CPL_DEPTH = 16;
+  localparam int unsigned CPL_INDEX_W = $clog2(CPL_DEPTH);
+  localparam int unsigned SETTLE_CYCLES = 4;
+  localparam int unsigned SETTLE_W = 3;
+
+  // Span of a frame in time, bounded at +1000 ppm so that the launch barrier is never late
+  localparam longint unsigned INCR_NOM = longint'(INCR_NOMINAL);
+  localparam longint unsigned INCR_MAX = INCR_NOM + INCR_NOM / 1000 + 1;
+  localparam longint unsigned SPAN_25G = (INCR_MAX + 1) / 2 + 1;
+  localparam longint unsigned SPAN_10G = (5 * INCR_MAX + 3) / 4 + 1;
+  localparam longint unsigned SPAN_10G_BASE = (INCR_MAX + 1) / 2;
+
+  // Commands in flight this cycle
+  logic        [NUM_CLASSES-1:0] kill;
+
+  // Positions of the slot
+  logic        [     FRAC_W-1:0] slot_frac;
+  logic        [    CHUNK_W-1:0] slot_ns_low;
+  logic        [    CHUNK_W-1:0] slot_ns_high;
+  logic        [    DELTA_W-1:0] slot_mid_early;
+  logic                          slot_valid;
+  logic        [    DELTA_W-1:0] off_lo;
+  logic        [    DELTA_W-1:0] off_mid;
+  logic        [    DELTA_W-1:0] off_hi;
+
+  // Stage 1: samples
+  logic        [NUM_CLASSES-1:0] s1_valid;
+  logic        [NUM_CLASSES-1:0] s1_launch;
+  logic        [NUM_CLASSES-1:0] s1_ok;
+  logic        [NUM_CLASSES-1:0] s1_no_sa;
+  logic        [NUM_CLASSES-1:0] s1_sci;
+  logic        [       AN_W-1:0] s1_an          [NUM_CLASSES];
+  logic        [     MPOS_W-1:0] s1_m           [NUM_CLASSES];
+  logic        [      CHUNK_W:0] s1_d0          [NUM_CLASSES];
+
+  // Stage 2: middle chunk and span
+  logic        [NUM_CLASSES-1:0] s2_valid;
+  logic        [NUM_CLASSES-1:0] s2_launch;
+  logic        [NUM_CLASSES-1:0] s2_ok;
+  logic        [NUM_CLASSES-1:0] s2_no_sa;
+  logic        [NUM_CLASSES-1:0] s2_sci;
+  logic        [       AN_W-1:0] s2_an          [NUM_CLASSES];
+  logic        [     MPOS_W-1:0] s2_m           [NUM_CLASSES];
+  logic        [      CHUNK_W:0] s2_d1          [NUM_CLASSES];
+  logic        [    CHUNK_W-1:0] s2_d0          [NUM_CLASSES];
+  logic        [    DELTA_W-1:0] s2_span        [NUM_CLASSES];
+
+  // Stage 3: differences and bounds
+  logic        [NUM_CLASSES-1:0] s3_valid;
+  logic        [NUM_CLASSES-1:0] s3_launch;
+  logic        [NUM_CLASSES-1:0] s3_ok;
+  logic        [NUM_CLASSES-1:0] s3_no_sa;
+  logic        [NUM_CLASSES-1:0] s3_sci;
+  logic        [       AN_W-1:0] s3_an          [NUM_CLASSES];
+  logic        [     MPOS_W-1:0] s3_m           [NUM_CLASSES];
+  logic        [NUM_CLASSES-1:0] s3_neg;
+  logic        [NUM_CLASSES-1:0] s3_big;
+  logic        [    DELTA_W-1:0] s3_delta       [NUM_CLASSES];
+  logic        [    DELTA_W-1:0] s3_key         [NUM_CLASSES];
+  logic        [NUM_CLASSES-1:0] s3_key_valid;
+  logic        [      DELTA_W:0] s3_thr         [NUM_CLASSES];
+
+  // Stage 4: verdicts
+  logic        [NUM_CLASSES-1:0] s4_valid;
+  logic        [NUM_CLASSES-1:0] s4_launch;
+  logic        [NUM_CLASSES-1:0] s4_ok;
+  logic        [NUM_CLASSES-1:0] s4_no_sa;
+  logic        [NUM_CLASSES-1:0] s4_sci;
+  logic        [       AN_W-1:0] s4_an          [NUM_CLASSES];
+  logic        [     MPOS_W-1:0] s4_m           [NUM_CLASSES];
+  logic        [NUM_CLASSES-1:0] s4_early;
+  logic        [NUM_CLASSES-1:0] s4_in4;
+  logic        [NUM_CLASSES-1:0] s4_in0;
+  logic        [NUM_CLASSES-1:0] s4_fit;
+  logic                          s4_slot;
+
+  // Launch barrier
+  logic                          min_valid;
+  logic        [    CLASS_W-1:0] min_class;
+  logic        [NUM_CLASSES-1:0] key_valid_last;
+  logic        [   SETTLE_W-1:0] settle;
+  logic                          barrier_ready;
+  logic        [    DELTA_W-1:0] barrier;
+
+  // Decision
+  logic signed [      POS_W-1:0] remaining;
+  logic                          free4;
+  logic                          free0;
+  logic                          may_decide;
+  logic        [NUM_CLASSES-1:0] live;
+  logic        [NUM_CLASSES-1:0] send4;
+  logic        [NUM_CLASSES-1:0] send0;
+  logic        [NUM_CLASSES-1:0] late;
+  logic        [NUM_CLASSES-1:0] drop;
+  logic                          pick_send;
+  logic                          pick_drop;
+  logic        [    CLASS_W-1:0] pick_class;
+  logic                          pick_lane4;
+  tx_status_e                    pick_status;
+  // Only the fields a token or a record carries are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  tx_frame_t                     pick_frame;
+  /* verilator lint_on UNUSEDSIGNAL */
+  tx_cpl_t                       pick_rec;
+  logic signed [      POS_W-1:0] remaining_next;
+
+  // Completion queue
+  logic                          cpl_space;
+  logic        [CPL_INDEX_W-1:0] cpl_index;
+  logic        [CPL_INDEX_W-1:0] cmd_cpl_index;
+  logic                          pn_wait;
+  logic        [CPL_INDEX_W-1:0] pn_index;
+  logic                          cpl_empty;
+  // Read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                          ts_waiting;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  if (SCHED_DEPTH != PIPE_DEPTH) begin : g_depth_mismatch
+    $error("ul_txsched: SCHED_DEPTH is %0d, the pipeline has %0d stages", SCHED_DEPTH, PIPE_DEPTH);
+  end
+
+  // Mark heads that a command is taking this cycle
+  always_comb begin
+    kill = '0;
+    if (heads.cmd_valid) begin
+      kill[heads.cmd_class] = 1'b1;
+    end
+  end
+
+  // Positions of each cycle, sampled two cycles before the heads that meet them
+  ul_txsched_slots #(
+      .DELTA_W(DELTA_W)
+  ) u_slots (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (cfg.tx_clear),
+      .rate_10g      (cfg.rate_10g),
+      .ahead_flat    (time_bus.ahead_flat),
+      .ahead_incr    (time_bus.ahead_incr),
+      .phase         (pace.phase),
+      .slot_frac     (slot_frac),
+      .slot_ns_low   (slot_ns_low),
+      .slot_ns_high  (slot_ns_high),
+      .slot_mid_early(slot_mid_early),
+      .slot_valid    (slot_valid),
+      .off_lo        (off_lo),
+      .off_mid       (off_mid),
+      .off_hi        (off_hi)
+  );
+
+  // Sample the heads and subtract the fraction
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg.tx_clear) begin
+      s1_valid <= '0;
+    end else begin
+      s1_valid <= heads.head_valid & ~kill;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      logic [       TX_SC_W-1:0] sc;
+      logic [$clog2(TX_SAS)-1:0] slot;
+      sc   = heads.head[c].frame.sc;
+      slot = {sc, heads.head[c].an};
+      s1_launch[c] <= cfg.launch_enable[c] && heads.head[c].frame.launch;
+      s1_ok[c] <= (heads.head[c].frame.status == TX_ST_OK);
+      s1_no_sa[c]  <= heads.head[c].frame.macsec &&
+          (!cfg.tx_sc[sc].enable || !cfg.tx_sa[slot].in_use || cfg.tx_sa_exhausted[slot]);
+      s1_sci[c] <= heads.head[c].include_sci;
+      s1_an[c] <= heads.head[c].an;
+      s1_m[c] <= MPOS_W'((heads.head[c].wire_len + WIRE_LEN_W'(3)) >> 2);
+      s1_d0[c] <= {1'b0, heads.head[c].frame.launch_time.frac} - {1'b0, slot_frac};
+    end
+  end
+
+  // Subtract the low ns word and size each frame's span
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg.tx_clear) begin
+      s2_valid <= '0;
+    end else begin
+      s2_valid <= s1_valid & ~kill;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      s2_launch[c] <= s1_launch[c];
+      s2_ok[c] <= s1_ok[c];
+      s2_no_sa[c] <= s1_no_sa[c];
+      s2_sci[c] <= s1_sci[c];
+      s2_an[c] <= s1_an[c];
+      s2_m[c] <= s1_m[c];
+      s2_d0[c] <= s1_d0[c][CHUNK_W-1:0];
+      s2_d1[c]     <= {1'b0, heads.head[c].frame.launch_time.ns[CHUNK_W-1:0]} -
+          {1'b0, slot_ns_low} - (CHUNK_W + 1)'(s1_d0[c][CHUNK_W]);
+      if (cfg.rate_10g) begin
+        s2_span[c] <= DELTA_W'(s1_m[c] * DELTA_W'(SPAN_10G) + DELTA_W'(SPAN_10G_BASE));
+      end else begin
+        s2_span[c] <= DELTA_W'(s1_m[c] * DELTA_W'(SPAN_25G));
+      end
+    end
+  end
+
+  // Finish the difference and the barrier threshold
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg.tx_clear) begin
+      s3_valid <= '0;
+    end else begin
+      s3_valid <= s2_valid & ~kill;
+    end
+  end
+
+  // The threshold starts from the lane-0 bound for both lanes, which is never below the lane-4
+  // bound, so a frame that could start on lane 4 is judged as if it started half a word later.
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      logic [CHUNK_W:0] d2;
+      logic             neg;
+      logic             big;
+      d2 = {1'b0, heads.head[c].frame.launch_time.ns[2*CHUNK_W-1:CHUNK_W]} - {1'b0, slot_ns_high} -
+          (CHUNK_W + 1)'(s2_d1[c][CHUNK_W]);
+      neg = d2[CHUNK_W];
+      big = !neg && ((d2[CHUNK_W-1:0] != '0) || (s2_d1[c][CHUNK_W-1:DELTA_NS_W] != '0));
+      s3_launch[c] <= s2_launch[c];
+      s3_ok[c]     <= s2_ok[c];
+      s3_no_sa[c]  <= s2_no_sa[c];
+      s3_sci[c]    <= s2_sci[c];
+      s3_an[c]     <= s2_an[c];
+      s3_m[c]      <= s2_m[c];
+      s3_neg[c]    <= neg;
+      s3_big[c]    <= big;
+      s3_delta[c]  <= {s2_d1[c][DELTA_NS_W-1:0], s2_d0[c]};
+      s3_key[c]    <= neg ? '0 : (big ? '1 : {s2_d1[c][DELTA_NS_W-1:0], s2_d0[c]});
+      s3_thr[c]    <= (DELTA_W + 1)'(slot_mid_early) + (DELTA_W + 1)'(s2_span[c]);
+    end
+  end
+
+  // Launch heads that take part in the barrier
+  assign s3_key_valid = s3_valid & s3_launch & s3_ok & ~s3_no_sa;
+
+  ul_txsched_minsel #(
+      .KEY_W(DELTA_W)
+  ) u_minsel (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (cfg.tx_clear),
+      .key_valid(s3_key_valid),
+      .key      (s3_key),
+      .min_valid(min_valid),
+      .min_class(min_class)
+  );
+
+  // Hold the barrier closed until the tree has seen the current launch heads
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg.tx_clear) begin
+      key_valid_last <= '0;
+      settle         <= SETTLE_W'(SETTLE_CYCLES);
+    end else begin
+      key_valid_last <= s3_key_valid;
+      if (s3_key_valid != key_valid_last) begin
+        settle <= SETTLE_W'(SETTLE_CYCLES);
+      end else if (settle != '0) begin
+        settle <= settle - 1'b1;
+      end
+    end
+  end
+
+  assign barrier_ready = (settle == '0) && (s3_key_valid == key_valid_last);
+  assign barrier       = min_valid ? s3_key[min_class] : '1;
+
+  // Place each head against the positions of its slot
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg.tx_clear) begin
+      s4_valid <= '0;
+      s4_slot  <= 1'b0;
+    end else begin
+      s4_valid <= s3_valid & ~kill;
+      s4_slot  <= slot_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      logic near;
+      near = !s3_neg[c] && !s3_big[c];
+      s4_launch[c] <= s3_launch[c];
+      s4_ok[c]     <= s3_ok[c];
+      s4_no_sa[c]  <= s3_no_sa[c];
+      s4_sci[c]    <= s3_sci[c];
+      s4_an[c]     <= s3_an[c];
+      s4_m[c]      <= s3_m[c];
+      s4_early[c]  <= s3_neg[c] || (near && (s3_delta[c] < off_lo));
+      s4_in4[c]    <= near && (s3_delta[c] >= off_lo) && (s3_delta[c] < off_mid);
+      s4_in0[c]    <= near && (s3_delta[c] >= off_mid) && (s3_delta[c] < off_hi);
+      s4_fit[c]    <= barrier_ready && ((DELTA_W + 1)'(barrier) >= s3_thr[c]);
+    end
+  end
+
+  // Wire occupancy in positions from the lane-4 position of the slot
+  assign free4      = (remaining <= 0);
+  assign free0      = (remaining <= 1);
+  assign may_decide = cfg.tx_enable && !cfg.tx_stop && !cfg.tx_clear && cpl_space;
+  assign live       = s4_valid & ~kill;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      logic usable;
+      usable = s4_ok[c] && !s4_no_sa[c] && s4_slot;
+      if (s4_launch[c]) begin
+        send4[c] = usable && s4_in4[c] && free4;
+        send0[c] = usable && s4_in0[c] && free0;
+      end else begin
+        send4[c] = usable && free4 && s4_fit[c];
+        send0[c] = usable && !send4[c] && free0 && s4_fit[c];
+      end
+      late[c] = s4_ok[c] && !s4_no_sa[c] && s4_launch[c] && s4_slot &&
+          (s4_early[c] || (s4_in4[c] && !free4) || (s4_in0[c] && !free0));
+      drop[c] = live[c] && (!s4_ok[c] || s4_no_sa[c] || late[c]);
+    end
+  end
+
+  // Release the highest class that can go, else retire the highest that cannot
+  always_comb begin
+    pick_send  = 1'b0;
+    pick_drop  = 1'b0;
+    pick_class = '0;
+    pick_lane4 = 1'b0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (live[c] && (send4[c] || send0[c])) begin
+        pick_send  = 1'b1;
+        pick_class = CLASS_W'(c);
+        pick_lane4 = send4[c];
+      end
+    end
+    if (!pick_send) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (drop[c]) begin
+          pick_drop  = 1'b1;
+          pick_class = CLASS_W'(c);
+        end
+      end
+    end
+    pick_send = pick_send && may_decide;
+    pick_drop = pick_drop && may_decide;
+  end
+
+  always_comb begin
+    pick_frame = heads.head[pick_class].frame;
+    if (pick_send) begin
+      pick_status = TX_ST_OK;
+    end else if (!s4_ok[pick_class]) begin
+      pick_status = pick_frame.status;
+    end else if (s4_no_sa[pick_class]) begin
+      pick_status = TX_ST_NO_SA;
+    end else begin
+      pick_status = TX_ST_LATE;
+    end
+    pick_rec            = '0;
+    pick_rec.status     = 8'(pick_status);
+    pick_rec.ring       = 8'(pick_class);
+    pick_rec.sc         = 8'(pick_frame.sc);
+    pick_rec.an         = 8'(s4_an[pick_class]);
+    pick_rec.desc_index = pick_frame.desc_index;
+    pick_rec.cookie     = pick_frame.cookie;
+  end
+
+  // Advance the wire occupancy by two positions per slot
+  always_comb begin
+    logic signed [POS_W-1:0] base;
+    base = pick_send ? (POS_W'(s4_m[pick_class]) + (pick_lane4 ? POS_W'(0) : POS_W'(1))) :
+        remaining;
+    remaining_next = base - (s4_slot ? POS_W'(2) : POS_W'(0));
+    if (remaining_next < 0) begin
+      remaining_next = '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg.tx_clear) begin
+      remaining <= '0;
+    end else begin
+      remaining <= remaining_next;
+    end
+  end
+
+  // Command and release token
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg.tx_clear) begin
+      heads.cmd_valid   <= 1'b0;
+      heads.cmd_class   <= '0;
+      heads.cmd_release <= 1'b0;
+      heads.cmd_lane4   <= 1'b0;
+      release_bus.valid <= 1'b0;
+      release_bus.token <= '0;
+      cmd_cpl_index     <= '0;
+      pn_wait           <= 1'b0;
+      pn_index          <= '0;
+    end else begin
+      heads.cmd_valid               <= pick_send || pick_drop;
+      heads.cmd_class               <= pick_class;
+      heads.cmd_release             <= pick_send;
+      heads.cmd_lane4               <= pick_send && pick_lane4;
+      release_bus.valid             <= pick_send;
+      release_bus.token.class_id    <= pick_class;
+      release_bus.token.sc          <= pick_frame.sc;
+      release_bus.token.an          <= s4_an[pick_class];
+      release_bus.token.macsec      <= pick_frame.macsec;
+      release_bus.token.include_sci <= s4_sci[pick_class];
+      release_bus.token.lane4       <= pick_lane4;
+      release_bus.token.frame_len   <= pick_frame.frame_len;
+      cmd_cpl_index                 <= cpl_index;
+      pn_wait                       <= release_bus.valid;
+      pn_index                      <= cmd_cpl_index;
+    end
+  end
+
+  ul_txsched_cpl #(
+      .DEPTH(CPL_DEPTH)
+  ) u_cpl (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (cfg.tx_clear),
+      .alloc_valid(pick_send || pick_drop),
+      .alloc_sent (pick_send),
+      .alloc_rec  (pick_rec),
+      .alloc_space(cpl_space),
+      .alloc_index(cpl_index),
+      .pn_valid   (pn_wait && release_bus.pn_valid),
+      .pn_index   (pn_index),
+      .pn         (release_bus.pn),
+      .ts_valid   (sfd.valid),
+      .ts         (sfd.timestamp),
+      .out_valid  (tx_cpl.valid),
+      .out_rec    (tx_cpl.rec),
+      .out_ready  (tx_cpl.ready),
+      .empty      (cpl_empty),
+      .ts_waiting (ts_waiting)
+  );
+
+  assign cfg.txsched_idle  = cpl_empty && !heads.cmd_valid && !pn_wait;
+
+  // Gate lists are not built yet, so every gate reads as open and no list is loaded
+  assign cfg.gcl_rd_index  = '0;
+  assign cfg.gcl_pending   = 1'b0;
+  assign cfg.gcl_running   = 1'b0;
+  assign cfg.gcl_cancelled = 1'b0;
+  assign cfg.gcl_error     = 1'b0;
+  assign cfg.ev_gcl_cancel = 1'b0;
+  assign cfg.ev_gcl_error  = 1'b0;
 
 endmodule

@@ -1,0 +1,18 @@
+rtl/pkg/ul_pkg.sv
+rtl/if/ul_cfg_if.sv
+rtl/if/ul_time_if.sv
+rtl/if/ul_head_if.sv
+rtl/if/ul_rel_if.sv
+rtl/if/ul_sfd_if.sv
+rtl/if/ul_txcpl_if.sv
+rtl/if/ul_txpace_if.sv
+rtl/if/ul_page_if.sv
+rtl/if/ul_txrd_if.sv
+-f rtl/lib/lib.f
+-f rtl/lib/lib_chk.f
+-f rtl/txbuf/txbuf.f
+-f rtl/txbuf/txbuf_chk.f
+-f rtl/txsched/txsched.f
+-f rtl/txsched/txsched_chk.f
+dv/unit/txsched/tb_txsched.sv
+dv/unit/txsched/tb_txbuf_txsched.sv

@@ -1,0 +1,612 @@
+// TX page store and scheduler testbench
+
+`timescale 1ns / 1ps
+
+module tb_txbuf_txsched;
+  import ul_pkg::*;
+
+  localparam realtime CLK_HALF = 1.28ns;
+  localparam int unsigned HISTORY = 1 << 20;
+  localparam int unsigned PERIOD_25G = 4;
+  localparam int unsigned PERIOD_10G = 10;
+  localparam int unsigned SFD_REPORT_DELAY = 1;
+  localparam int unsigned CLASS_PAGE_LIMIT = 40;
+
+  typedef logic [95:0] flat_t;
+
+  typedef struct {
+    int        id;
+    int        cls;
+    tx_frame_t frame;
+    int        lines_written;
+    logic      reserve;
+  } tb_frame_t;
+
+  typedef struct {
+    int id;
+    int due;
+    int line;
+  } tb_line_t;
+
+  logic clk;
+  logic rst_n;
+
+  ul_cfg_if cfg ();
+  ul_time_if time_bus ();
+  ul_head_if heads ();
+  ul_rel_if release_bus ();
+  ul_sfd_if sfd ();
+  ul_txcpl_if tx_cpl ();
+  ul_txpace_if pace ();
+  ul_page_if page ();
+  ul_txrd_if tx_read ();
+
+  ul_txbuf u_txbuf (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cfg    (cfg.txbuf),
+      .page   (page.buffer),
+      .heads  (heads.buffer),
+      .tx_read(tx_read.buffer),
+      .pace   (pace.user)
+  );
+
+  ul_txsched u_txsched (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg        (cfg.txsched),
+      .time_bus   (time_bus.user),
+      .heads      (heads.sched),
+      .release_bus(release_bus.sched),
+      .sfd        (sfd.sched),
+      .tx_cpl     (tx_cpl.sched),
+      .pace       (pace.user)
+  );
+
+  string                  test_name;
+  string                  run_name;
+  logic                   rate10;
+  int                     cpl_ready_pct;
+  int                     phase_offset;
+  int                     cycle;
+  flat_t                  ahead_now;
+  flat_t                  ahead_hist     [    HISTORY];
+  logic      [INCR_W-1:0] incr_now;
+
+  // Frames by id, and what the model expects next
+  tb_frame_t              frames         [int];
+  int                     frames_total;
+  int                     frames_done;
+  int                     frames_flushed;
+  int                     errors;
+  int                     decided        [          $];
+  tb_line_t               lines_due      [          $];
+  int                     ts_due         [          $];
+  ptp_time_t              ts_value       [          $];
+  int                     rsv_grants     [NUM_CLASSES];
+  int                     lines_seen;
+  logic                   writer_busy;
+  logic                   writer_hold;
+  tb_frame_t              pending        [          $];
+
+  initial begin
+    clk = 1'b0;
+    forever #(CLK_HALF) clk = !clk;
+  end
+
+  function automatic logic phase_valid(int at_cycle);
+    int phase_value;
+    phase_value = (at_cycle + phase_offset) % PHASE10_MOD;
+    return !rate10 || phase_value == 0 || phase_value == 2;
+  endfunction
+
+  function automatic logic [LINE_W-1:0] line_data(int id, int line);
+    logic [LINE_W-1:0] data;
+    for (int w = 0; w < LINE_W / 32; w++) begin
+      data[32*w+:32] = 32'(id * 131071 + line * 8191 + w * 17);
+    end
+    return data;
+  endfunction
+
+  function automatic int frame_lines(tx_frame_t frame);
+    return (int'(frame.frame_len) + LINE_BYTES - 1) / LINE_BYTES;
+  endfunction
+
+  function automatic int frame_pages(tx_frame_t frame);
+    return (int'(frame.frame_len) + TXBUF_PAGE_BYTES - 1) / TXBUF_PAGE_BYTES;
+  endfunction
+
+  function automatic ptp_time_t to_ptp(flat_t value);
+    ptp_time_t result;
+    longint unsigned ns_total;
+    ns_total = value[95:32];
+    result.sec = SEC_W'(ns_total / 64'd1000000000);
+    result.ns = NS_W'(ns_total % 64'd1000000000);
+    result.frac = value[31:0];
+    return result;
+  endfunction
+
+  // Time ahead, time now and the word phase of each cycle
+  task automatic drive_time();
+    int next;
+    next = cycle + 1;
+    ahead_now = ahead_now + flat_t'(incr_now);
+    ahead_hist[next%HISTORY] = ahead_now;
+    time_bus.ahead_flat.ns   <= ahead_now[95:32];
+    time_bus.ahead_flat.frac <= ahead_now[31:0];
+    time_bus.ahead_incr      <= incr_now;
+    time_bus.now_incr        <= incr_now;
+    pace.phase               <= 3'((next + phase_offset) % PHASE10_MOD);
+    pace.word_en             <= phase_valid(next);
+  endtask
+
+  // Release: expect every line at its fixed cycle, and the SFD timestamp later
+  task automatic observe_commands();
+    if (heads.cmd_valid) begin
+      int id;
+      id = int'(heads.head[heads.cmd_class].frame.desc_index);
+      decided.push_back(id);
+      if (heads.cmd_release) begin
+        int period;
+        int sfd_cycle;
+        flat_t sfd_time;
+        period = rate10 ? PERIOD_10G : PERIOD_25G;
+        for (int k = 0; k < frame_lines(frames[id].frame); k++) begin
+          tb_line_t line;
+          line.id   = id;
+          line.due  = cycle + int'(TXRD_LATENCY) + period * k;
+          line.line = k;
+          lines_due.push_back(line);
+        end
+        sfd_cycle = cycle + int'(TX_LATENCY);
+        sfd_time  = ahead_hist[(sfd_cycle - AHEAD_CYCLES) % HISTORY] +
+            flat_t'(heads.cmd_lane4 ? 3 : 7) * flat_t'(rate10 ? (incr_now * 5) >> 4 : incr_now >> 3);
+        ts_due.push_back(sfd_cycle + SFD_REPORT_DELAY);
+        ts_value.push_back(to_ptp(sfd_time));
+      end
+    end
+  endtask
+
+  // Check the line stream cycle by cycle
+  task automatic check_lines();
+    logic expected_now;
+    expected_now = (lines_due.size() > 0) && (lines_due[0].due == cycle);
+    if (tx_read.valid != expected_now) begin
+      $error("cycle %0d: line valid %0b, expected %0b", cycle, tx_read.valid, expected_now);
+      errors++;
+    end
+    if (expected_now) begin
+      tb_line_t line;
+      int       last;
+      line = lines_due.pop_front();
+      last = frame_lines(frames[line.id].frame) - 1;
+      lines_seen++;
+      if (tx_read.data != line_data(
+              line.id, line.line
+          ) || tx_read.first != (line.line == 0) || tx_read.last != (line.line == last)) begin
+        $error("cycle %0d: frame %0d line %0d data or flags wrong", cycle, line.id, line.line);
+        errors++;
+      end
+    end
+  endtask
+
+  task automatic drive_release_side();
+    release_bus.pn_valid <= release_bus.valid && release_bus.token.macsec;
+    release_bus.pn       <= 64'(cycle);
+    sfd.valid            <= 1'b0;
+    if (ts_due.size() > 0 && ts_due[0] == cycle + 1) begin
+      sfd.valid     <= 1'b1;
+      sfd.timestamp <= ts_value[0];
+      void'(ts_due.pop_front());
+      void'(ts_value.pop_front());
+    end
+  endtask
+
+  task automatic check_completion();
+    tx_cpl_t got;
+    int      id;
+    got = tx_cpl.rec;
+    if (decided.size() == 0) begin
+      $error("completion with no decision");
+      errors++;
+      return;
+    end
+    id = decided.pop_front();
+    frames_done++;
+    if (frames_done % 50 == 0) begin
+      $display("tb_txbuf_txsched: %0d of %0d frames completed at cycle %0d", frames_done,
+               frames_total, cycle);
+    end
+    if (int'(got.desc_index) != id || got.ring != 8'(frames[id].cls) ||
+        got.status != 8'(frames[id].frame.status)) begin
+      $error("frame %0d: completion desc %0d ring %0d status %0d, expected status %0d", id,
+             got.desc_index, got.ring, got.status, frames[id].frame.status);
+      errors++;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      observe_commands();
+      check_lines();
+      if (tx_cpl.valid && tx_cpl.ready) begin
+        check_completion();
+      end
+      if (page.rsv_valid && page.rsv_ready) begin
+        rsv_grants[page.rsv_class]++;
+      end
+      drive_release_side();
+    end
+    drive_time();
+    tx_cpl.ready <= ($urandom_range(99) < cpl_ready_pct);
+    cycle = cycle + 1;
+  end
+
+  // Watchdog
+  initial begin
+    int limit;
+    if (!$value$plusargs("watchdog=%d", limit)) begin
+      limit = 600000;
+    end
+    repeat (limit) @(posedge clk);
+    $fatal(1, "watchdog: %0d cycles, %0d of %0d frames completed", limit, frames_done,
+           frames_total);
+  end
+
+  // Line writer: reserve, write whole lines with gaps, enqueue. It drives on the falling
+  // edge and reads ready half a cycle later, so every handshake is decided before the
+  // rising edge that takes it.
+  task automatic settle_half();
+    #(CLK_HALF / 4);
+  endtask
+
+  task automatic reserve(int cls, int pages);
+    @(negedge clk);
+    page.rsv_valid = 1'b1;
+    page.rsv_class = CLASS_W'(cls);
+    page.rsv_pages = 4'(pages);
+    settle_half();
+    while (!page.rsv_ready) begin
+      @(negedge clk);
+      settle_half();
+    end
+    @(negedge clk);
+    page.rsv_valid = 1'b0;
+  endtask
+
+  task automatic write_frame(tb_frame_t entry);
+    if (entry.reserve) begin
+      reserve(entry.cls, frame_pages(entry.frame));
+    end
+    for (int k = 0; k < entry.lines_written; k++) begin
+      while ($urandom_range(
+          0, 3
+      ) == 0) begin
+        @(negedge clk);
+      end
+      page.wr_valid = 1'b1;
+      page.wr_class = CLASS_W'(entry.cls);
+      page.wr_data  = line_data(entry.id, k);
+      settle_half();
+      while (!page.wr_ready) begin
+        @(negedge clk);
+        settle_half();
+      end
+      @(negedge clk);
+      page.wr_valid = 1'b0;
+    end
+    page.fr_valid = 1'b1;
+    page.fr_class = CLASS_W'(entry.cls);
+    page.fr       = entry.frame;
+    settle_half();
+    while (!page.fr_ready) begin
+      @(negedge clk);
+      settle_half();
+    end
+    @(negedge clk);
+    page.fr_valid = 1'b0;
+  endtask
+
+  initial begin : writer
+    writer_busy = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (pending.size() > 0 && !writer_hold) begin
+        tb_frame_t entry;
+        writer_busy = 1'b1;
+        entry = pending.pop_front();
+        write_frame(entry);
+        writer_busy = 1'b0;
+      end
+    end
+  end
+
+  task automatic post(int cls, int len, tx_status_e status, int lines_written, logic launch,
+                      int launch_after_ns);
+    tb_frame_t entry;
+    flat_t     at;
+    entry.id = frames_total;
+    entry.cls = cls;
+    entry.frame = '0;
+    entry.frame.status = status;
+    entry.frame.frame_len = FRAME_LEN_W'(len);
+    entry.frame.sc = TX_SC_W'(cls);
+    entry.frame.macsec = cls[0];
+    entry.frame.launch = launch;
+    at = ahead_now + (flat_t'(launch_after_ns) << 32) + flat_t'($urandom());
+    entry.frame.launch_time.ns = at[95:32];
+    entry.frame.launch_time.frac = at[31:0];
+    entry.frame.cookie = 16'(entry.id);
+    entry.frame.desc_index = 16'(entry.id);
+    entry.lines_written = (lines_written < 0) ? (len + LINE_BYTES - 1) / LINE_BYTES : lines_written;
+    entry.reserve = (len != 0);
+    frames[entry.id] = entry;
+    frames_total++;
+    pending.push_back(entry);
+  endtask
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic wait_drained();
+    while (frames_done + frames_flushed != frames_total || pending.size() > 0 || writer_busy ||
+           lines_due.size() > 0) begin
+      @(posedge clk);
+    end
+    wait_cycles(20);
+  endtask
+
+  // Every page must be back on the free list once the store is empty
+  task automatic check_all_free(string where);
+    if (u_txbuf.u_pages.free_level != (TXBUF_PAGE_W + 1)'(TXBUF_PAGES)) begin
+      $error("%s: %0d pages free, expected %0d", where, u_txbuf.u_pages.free_level, TXBUF_PAGES);
+      errors++;
+    end
+  endtask
+
+  // Frames of every length on every class
+  task automatic run_stream(int count);
+    for (int i = 0; i < count; i++) begin
+      int cls;
+      cls = $urandom_range(0, 7);
+      post(cls, $urandom_range(60, 1996), TX_ST_OK, -1, 1'b0, 0);
+      while (pending.size() > 4) begin
+        @(posedge clk);
+      end
+    end
+    wait_drained();
+    check_all_free("stream");
+  endtask
+
+  // Fill every page with the scheduler stopped, then let it drain
+  task automatic run_full();
+    int wanted[NUM_CLASSES];
+    cfg.tx_enable <= 1'b0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      wanted[c] = (c < 2) ? CLASS_PAGE_LIMIT / 8 : 1;
+      for (int i = 0; i < wanted[c]; i++) begin
+        post(c, 1996, TX_ST_OK, -1, 1'b0, 0);
+      end
+    end
+    post(2, 1996, TX_ST_OK, -1, 1'b0, 0);
+    while (pending.size() > 0) begin
+      @(posedge clk);
+    end
+    wait_cycles(500);
+    $display("tb_txbuf_txsched: store full, %0d pages free, writer waiting %0b",
+             u_txbuf.u_pages.free_level, writer_busy);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (rsv_grants[c] != wanted[c]) begin
+        $error("class %0d: %0d frames reserved with the store full, expected %0d", c,
+               rsv_grants[c], wanted[c]);
+        errors++;
+      end
+    end
+    if (u_txbuf.u_pages.free_level != '0 || !writer_busy) begin
+      $error("the store should be full with one reservation waiting");
+      errors++;
+    end
+    cfg.tx_enable <= 1'b1;
+    wait_drained();
+    check_all_free("full");
+  endtask
+
+  // Check the split of the pool between classes with reservations alone
+  task automatic run_pool();
+    int granted;
+    cfg.tx_enable <= 1'b0;
+    for (int cls = 0; cls < 3; cls++) begin
+      granted = 0;
+      @(negedge clk);
+      page.rsv_valid = 1'b1;
+      page.rsv_class = CLASS_W'(cls);
+      page.rsv_pages = 4'd1;
+      for (int i = 0; i < 60; i++) begin
+        settle_half();
+        if (page.rsv_ready) begin
+          granted++;
+        end
+        @(negedge clk);
+      end
+      page.rsv_valid = 1'b0;
+      $display("tb_txbuf_txsched: class %0d took %0d pages", cls, granted);
+      if (granted != ((cls == 2) ? 8 : CLASS_PAGE_LIMIT)) begin
+        $error("class %0d took %0d pages", cls, granted);
+        errors++;
+      end
+    end
+    cfg.tx_enable <= 1'b1;
+    soft_reset();
+    check_all_free("pool");
+  endtask
+
+  // Error records with and without lines
+  task automatic run_discard(int count);
+    for (int i = 0; i < count; i++) begin
+      int cls;
+      int len;
+      cls = $urandom_range(0, 7);
+      len = $urandom_range(60, 1996);
+      case ($urandom_range(
+          0, 3
+      ))
+        0: post(cls, len, TX_ST_BUS_ERROR, $urandom_range(0, (len + 31) / 32), 1'b0, 0);
+        1: post(cls, 0, TX_ST_DESC_ERROR, 0, 1'b0, 0);
+        default: post(cls, len, TX_ST_OK, -1, 1'b0, 0);
+      endcase
+    end
+    wait_drained();
+    check_all_free("discard");
+  endtask
+
+  // Stop, drain, clear for one cycle, and reserve in the first cycle after
+  task automatic soft_reset();
+    writer_hold = 1'b1;
+    while (writer_busy) begin
+      @(posedge clk);
+    end
+    cfg.tx_stop <= 1'b1;
+    while (!cfg.txsched_idle || lines_due.size() > 0) begin
+      @(posedge clk);
+    end
+    @(negedge clk);
+    cfg.tx_clear = 1'b1;
+    @(negedge clk);
+    cfg.tx_clear   = 1'b0;
+    page.rsv_valid = 1'b1;
+    page.rsv_class = 3'd5;
+    page.rsv_pages = 4'd8;
+    settle_half();
+    if (!page.rsv_ready) begin
+      $error("reservation refused in the first cycle after the clear");
+      errors++;
+    end
+    @(negedge clk);
+    page.rsv_valid = 1'b0;
+    check_flush();
+
+    // Clear once more to drop the probe reservation
+    @(negedge clk);
+    cfg.tx_clear = 1'b1;
+    @(negedge clk);
+    cfg.tx_clear = 1'b0;
+    cfg.tx_stop <= 1'b0;
+    writer_hold = 1'b0;
+  endtask
+
+  // Frames still queued at the clear never complete
+  task automatic check_flush();
+    int flushed;
+    flushed = frames_total - frames_done - frames_flushed - pending.size();
+    frames_flushed += flushed;
+    $display("tb_txbuf_txsched: soft reset at cycle %0d flushed %0d queued frames", cycle, flushed);
+  endtask
+
+  task automatic run_reset(int count);
+    for (int round = 0; round < 4; round++) begin
+      for (int i = 0; i < count; i++) begin
+        post($urandom_range(0, 7), $urandom_range(60, 1996), TX_ST_OK, -1, 1'b0, 0);
+      end
+      wait_cycles($urandom_range(200, 2000));
+      soft_reset();
+      check_all_free("reset");
+    end
+    for (int i = 0; i < count; i++) begin
+      post($urandom_range(0, 7), $urandom_range(60, 1996), TX_ST_OK, -1, 1'b0, 0);
+    end
+    wait_drained();
+    check_all_free("after reset");
+  endtask
+
+  initial begin
+    int count;
+    if (!$value$plusargs("test=%s", test_name)) begin
+      test_name = "stream";
+    end
+    if (!$value$plusargs("name=%s", run_name)) begin
+      run_name = {"txbuf_", test_name};
+    end
+    if (!$value$plusargs("rate10=%d", count)) begin
+      count = 0;
+    end
+    rate10 = (count != 0);
+    if (!$value$plusargs("ready=%d", cpl_ready_pct)) begin
+      cpl_ready_pct = 100;
+    end
+    if (!$value$plusargs("count=%d", count)) begin
+      count = 100;
+    end
+
+    incr_now = INCR_NOMINAL;
+    cycle = 0;
+    phase_offset = $urandom_range(0, 4);
+    ahead_now = (flat_t'(64'd77777777) * flat_t'(64'd1000000000) << 32) + flat_t'($urandom());
+    ahead_hist[0] = ahead_now;
+    frames_total = 0;
+    frames_done = 0;
+    frames_flushed = 0;
+    errors = 0;
+    lines_seen = 0;
+    writer_hold = 1'b0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      rsv_grants[c] = 0;
+    end
+
+    cfg.tx_enable       = 1'b1;
+    cfg.rate_10g        = rate10;
+    cfg.tx_stop         = 1'b0;
+    cfg.tx_clear        = 1'b0;
+    cfg.launch_enable   = 8'hF0;
+    cfg.qbv_enable      = '0;
+    cfg.cbs_enable      = '0;
+    cfg.tx_sa_exhausted = '0;
+    for (int s = 0; s < TX_SCS; s++) begin
+      cfg.tx_sc[s] = '0;
+      cfg.tx_sc[s].enable = 1'b1;
+      cfg.tx_sc[s].include_sci = s[1];
+    end
+    for (int s = 0; s < TX_SAS; s++) begin
+      cfg.tx_sa[s].in_use = 1'b1;
+      cfg.tx_sa[s].suite  = SUITE_GCM_AES_256;
+    end
+    page.rsv_valid = 1'b0;
+    page.rsv_class = '0;
+    page.rsv_pages = '0;
+    page.wr_valid = 1'b0;
+    page.wr_class = '0;
+    page.wr_data = '0;
+    page.fr_valid = 1'b0;
+    page.fr_class = '0;
+    page.fr = '0;
+    release_bus.pn_valid = 1'b0;
+    sfd.valid = 1'b0;
+    tx_cpl.ready = 1'b0;
+
+    rst_n = 1'b0;
+    repeat (8) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    $display("tb_txbuf_txsched: %s at %s, phase %0d", test_name, rate10 ? "10G" : "25G",
+             phase_offset);
+
+    case (test_name)
+      "stream":  run_stream(count);
+      "full":    run_full();
+      "pool":    run_pool();
+      "discard": run_discard(count);
+      "reset":   run_reset(count);
+      default:   $fatal(1, "unknown test %s", test_name);
+    endcase
+
+    $display("tb_txbuf_txsched: %0d frames, %0d completed, %0d flushed, %0d lines checked",
+             frames_total, frames_done, frames_flushed, lines_seen);
+    if (errors == 0) begin
+      $display("TEST PASSED %s", run_name);
+    end else begin
+      $error("%0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,22 @@
+// TX page store checker bind
+
+bind ul_txbuf ul_txbuf_chk #(
+    .POOL_LIMIT(POOL_LIMIT)
+) u_txbuf_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .clear      (cfg.tx_clear),
+    .head_valid (heads.head_valid),
+    .cmd_valid  (heads.cmd_valid),
+    .cmd_class  (heads.cmd_class),
+    .cmd_release(heads.cmd_release),
+    .wr_valid   (page.wr_valid),
+    .wr_ready   (page.wr_ready),
+    .fr_valid   (page.fr_valid),
+    .fr_ready   (page.fr_ready),
+    .alloc      (wr_accept && wr_new_page),
+    .free_level (free_count),
+    .rd_active  (rd_active),
+    .rd_issue   (rd_issue),
+    .used_total (u_pages.used_total)
+);

@@ -1,0 +1,3 @@
+rtl/txbuf/ul_txbuf_pages.sv
+rtl/txbuf/ul_txbuf_queue.sv
+rtl/txbuf/ul_txbuf.sv

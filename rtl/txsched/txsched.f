@@ -1,0 +1,4 @@
+rtl/txsched/ul_txsched_slots.sv
+rtl/txsched/ul_txsched_minsel.sv
+rtl/txsched/ul_txsched_cpl.sv
+rtl/txsched/ul_txsched.sv

@@ -1,0 +1,2 @@
+rtl/txsched/chk/ul_txsched_chk.sv
+rtl/txsched/chk/ul_txsched_bind.sv
