@@ -377,6 +377,11 @@ The transmit completion ring is one ring of 32-byte records shared by all classe
 
 TXC_ADDR_L, TXC_ADDR_H and TXC_SIZE can be written only while CTRL.TX_ENABLE is 0, and a TXC_HEAD at or above TXC_SIZE is refused, each with SLVERR. Configure the completion ring before you enable transmission. The completion ring is full when TXC_TAIL + 1 equals TXC_HEAD (modulo TXC_SIZE). Completions then wait inside the block, and releases stop once the internal completion queue is full. IRQ_TX_CAUSE[2] is set when the ring becomes full.
 
+Transmit buffering
+~~~~~~~~~~~~~~~~~~
+
+Frames wait for release in a 32 KB page store of 128 pages of 256 bytes. Each class owns 8 pages and may take up to 32 more from a shared pool of 64, and each class queue holds at most 16 frames. The DMA reserves every page of a frame before it reads the frame, and a class whose pages or queue are full holds the DMA until a frame of that class leaves. Classes are served in strict priority, class 7 highest.
+
 Receive ring registers
 ~~~~~~~~~~~~~~~~~~~~~~
 
