@@ -1,0 +1,29 @@
+#!/usr/bin/env bash
+# Run one test on Poppy
+# usage: sim_poppy.sh WORKDIR FILELIST TOP SEED "DUT MODULES" [+plusargs...]
+# Exit 0 on a clean run, 3 when the sources did not build, otherwise the simulator's code.
+set -u
+workdir=$1
+filelist=$2
+top=$3
+seed=$4
+duts=$5
+shift 5
+
+mkdir -p "$workdir"
+args=(sim -f "$filelist" --top "$top" --seed "$seed" --two-state="random:$seed")
+for module in $duts; do
+  args+=(--two-state-module "$module")
+done
+
+echo "poppy ${args[*]} $*"
+output="$workdir/poppy.out"
+poppy "${args[@]}" "$@" 2>&1 | tee "$output"
+status=${PIPESTATUS[0]}
+
+# A run-time report carries a Time line; without one the sources did not build
+if [ "$status" -ne 0 ] && ! grep -qE '^[[:space:]]+Time: [0-9]+' "$output"; then
+  echo "ERROR: the simulator did not build $top (exit $status)"
+  exit 3
+fi
+exit "$status"
