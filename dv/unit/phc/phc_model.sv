@@ -1,0 +1,128 @@
+// Reference clock in plain integer arithmetic
+
+package phc_model_pkg;
+
+  localparam longint NS_PER_SEC = 64'd1_000_000_000;
+  localparam longint NOMINAL = (64'd2 << 32) + 64'h8F5C_28F6;
+
+  typedef enum int {
+    KIND_RATE,
+    KIND_INCR,
+    KIND_STEP,
+    KIND_SLEW,
+    KIND_SET
+  } kind_e;
+
+  typedef struct {
+    kind_e       kind;
+    longint      value;
+    longint      cycles;
+    logic [47:0] sec;
+    logic [29:0] ns;
+    logic [31:0] frac;
+  } command_t;
+
+  // Floor division for a positive divisor
+  function automatic longint floor_div(longint a, longint b);
+    longint q;
+    q = a / b;
+    if ((a % b != 0) && (a < 0)) begin
+      q = q - 1;
+    end
+    return q;
+  endfunction
+
+  // Nominal increment plus nominal * ppb / 10^9, rounded half up, ppb clamped to 1000 ppm
+  function automatic longint rate_increment(longint ppb);
+    longint clamped;
+    clamped = (ppb > 1_000_000) ? 1_000_000 : (ppb < -1_000_000) ? -1_000_000 : ppb;
+    return NOMINAL + floor_div(2 * NOMINAL * clamped + NS_PER_SEC, 2 * NS_PER_SEC);
+  endfunction
+
+  class phc_model;
+    // Time in units of 2^-32 ns
+    logic     [127:0] total;
+    longint           increment;
+    longint           latency;
+    bit               pending;
+    longint           effect_cycle;
+    command_t         command;
+    bit               slewing;
+    longint           slew_magnitude;
+    longint           slew_cycles;
+    longint           slew_index;
+    bit               slew_negative;
+
+    function new(longint latency);
+      this.latency   = latency;
+      this.increment = NOMINAL;
+      this.pending   = 0;
+      this.slewing   = 0;
+    endfunction
+
+    function void start(logic [127:0] value, longint increment);
+      this.total = value;
+      this.increment = increment;
+    endfunction
+
+    function void schedule(command_t command, longint write_cycle);
+      this.command = command;
+      this.pending = 1;
+      this.effect_cycle = write_cycle + latency;
+    endfunction
+
+    // Time shown in cycle n, given the time shown in cycle n - 1
+    function void advance(longint cycle);
+      longint extra_ns;
+      extra_ns = 0;
+      if (slewing) begin
+        extra_ns = floor_div((slew_index + 1) * slew_magnitude, slew_cycles) -
+            floor_div(slew_index * slew_magnitude, slew_cycles);
+        if (slew_negative) begin
+          extra_ns = -extra_ns;
+        end
+        slew_index++;
+        if (slew_index == slew_cycles) begin
+          slewing = 0;
+        end
+      end
+      total = total + 128'(increment) + (128'(signed'(extra_ns)) << 32);
+      if (pending && cycle == effect_cycle) begin
+        pending = 0;
+        case (command.kind)
+          KIND_STEP: total = total + (128'(signed'(command.value)) << 32);
+          KIND_SET:
+          total = ((128'(command.sec) * 128'(NS_PER_SEC) + 128'(command.ns)) << 32)
+              + 128'(command.frac);
+          KIND_RATE: increment = rate_increment(command.value);
+          KIND_INCR: increment = command.value;
+          KIND_SLEW: begin
+            slew_magnitude = (command.value < 0) ? -command.value : command.value;
+            slew_negative = (command.value < 0);
+            slew_cycles = (command.cycles < slew_magnitude) ? slew_magnitude : command.cycles;
+            slew_index = 0;
+            slewing = (slew_magnitude != 0);
+          end
+          default: ;
+        endcase
+      end
+    endfunction
+
+    function logic [63:0] flat_ns();
+      return total[95:32];
+    endfunction
+
+    function logic [31:0] frac();
+      return total[31:0];
+    endfunction
+
+    function logic [47:0] sec();
+      return 48'(total[95:32] / 128'(NS_PER_SEC));
+    endfunction
+
+    function logic [29:0] ns();
+      return 30'(total[95:32] % 128'(NS_PER_SEC));
+    endfunction
+  endclass
+
+endpackage
