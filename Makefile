@@ -1,0 +1,67 @@
+# Ulundi-TSN build targets
+
+include tools/tools.mk
+
+TOP          ?= ul_top
+FILELIST     ?= rtl/ul_top.f
+SIM_FILELIST ?= rtl/ul_top_sim.f
+MACRO_DIR    ?= rtl/lib/macros
+WAIVERS      ?= rtl/lint_waivers.vlt
+BUILD        ?= build
+JOBS         ?= $(shell nproc)
+TIMEOUT      ?= 600
+TEST         ?=
+SEED         ?=
+UNITS        ?= phc csr txdma txbuf txsched secy_tx gcm txmac rxmac secy_rx rxdma
+SYNTH_UNITS  ?= phc
+
+PYTHON ?= python3
+
+# Run every list line, or one test with TEST=name [SEED=n]
+ifeq ($(SIM),verilator)
+  ifeq ($(TEST),)
+    TEST_SELECT = --first-per-testbench
+  endif
+endif
+ifneq ($(TEST),)
+  TEST_SELECT = --test $(TEST) $(if $(SEED),--seed $(SEED))
+endif
+
+.PHONY: all lint test elab model synth pnr mutants clean
+
+all: lint elab test
+
+lint:
+	@echo "lint: Verilator on $(FILELIST)"
+	$(LINT_VERILATOR) $(WAIVERS) -f $(FILELIST) --top-module $(TOP)
+	@echo "lint: slang on $(FILELIST)"
+	$(LINT_SLANG) -f $(FILELIST) --top $(TOP)
+	@echo "lint: passed"
+
+test:
+	$(PYTHON) dv/run_tests.py --sim-cmd "$(SIM_CMD)" --sim-name $(SIM) \
+	  --jobs $(JOBS) --timeout $(TIMEOUT) --build $(BUILD)/test $(TEST_SELECT)
+
+elab:
+	$(ELAB_CMD) $(FILELIST) $(TOP) $(MACRO_DIR) $(BUILD)/elab
+
+model:
+	$(MODEL_CMD) dv/murphi $(BUILD)/model
+
+synth:
+	@for unit in $(SYNTH_UNITS); do \
+	  $(SYNTH_CMD) $$unit $(FILELIST) $(MACRO_DIR) syn $(BUILD)/synth/$$unit || exit 1; \
+	done
+
+pnr: synth
+	@for unit in $(SYNTH_UNITS); do \
+	  $(PNR_CMD) $$unit syn $(BUILD)/synth/$$unit $(BUILD)/pnr/$$unit || exit 1; \
+	done
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --sim-cmd "$(SIM_CMD)" --table dv/mutants/table.tsv \
+	  --enabled dv/mutants/enabled_units.txt --build $(BUILD)/mutants --jobs $(JOBS) \
+	  --timeout $(TIMEOUT)
+
+clean:
+	rm -rf $(BUILD)

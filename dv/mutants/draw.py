@@ -1,0 +1,146 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults across the units and append them to the mutant table.
+
+Run once, by hand, when every unit has real RTL. Rows already in the table are kept,
+and a line that is already in the table is never drawn again.
+"""
+
+import argparse
+import os
+import random
+import re
+import subprocess
+import sys
+
+UNITS = ["csr", "phc", "txdma", "txbuf", "txsched", "secy_tx", "gcm", "txmac", "rxmac",
+         "secy_rx", "rxdma"]
+
+# Fixed operator list: pattern, replacement, description
+OPERATORS = [
+    (r"==", "!=", "equal to not equal"),
+    (r"!=", "==", "not equal to equal"),
+    (r"&&", "||", "and to or"),
+    (r"\|\|", "&&", "or to and"),
+    (r"(?<![<>=!])>=", ">", "at least to above"),
+    (r"(?<![<>=-])>(?![>=])", ">=", "above to at least"),
+    (r"(?<![<>=])<(?![<=])", "<=", "below to at most"),
+    (r"(?<=[\w\)\]] )\+ ", "- ", "plus to minus"),
+    (r"(?<=[\w\)\]] )- ", "+ ", "minus to plus"),
+    (r"1'b1", "1'b0", "one to zero"),
+    (r"1'b0", "1'b1", "zero to one"),
+    (r"!(?=[\w\(])", "", "drop negation"),
+    (r"~(?=[\w\(])", "", "drop inversion"),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|valid|ready|state|last|busy|full|empty|enable|en|start|done|grant|stall)\b"
+    r"|_valid|_ready|_state|_en\b|_last|_busy|_full|_empty|_done|_grant")
+SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|localparam|parameter|typedef|input|"
+                  r"output|logic|bit|int|genvar|end|begin|else\s*begin\s*$|\)|\(|package|"
+                  r"endpackage|function|endfunction|return|assert|a_\w+\s*:)")
+
+
+def unit_sources(unit):
+    """RTL files of a unit from its file list, without checkers or packages."""
+    listing = os.path.join("rtl", unit, f"{unit}.f")
+    files = []
+    if not os.path.exists(listing):
+        return files
+    with open(listing) as handle:
+        for word in handle.read().split():
+            if word.endswith(".sv") and "/chk/" not in word and not word.endswith("_pkg.sv"):
+                files.append(word)
+    return files
+
+
+def candidates(unit):
+    control, data = [], []
+    for path in unit_sources(unit):
+        with open(path) as handle:
+            for number, text in enumerate(handle, 1):
+                code = text.split("//", 1)[0].rstrip()
+                if not code.strip() or SKIP.match(code):
+                    continue
+                if not any(re.search(pattern, code) for pattern, _, _ in OPERATORS):
+                    continue
+                entry = f"{unit}\t{path}\t{number}"
+                (control if CONTROL_WORDS.search(code) else data).append(entry)
+    return control, data
+
+
+def shuf(lines, count):
+    if not lines:
+        return []
+    result = subprocess.run(["shuf", "-n", str(count)], input="\n".join(lines) + "\n",
+                            capture_output=True, text=True, check=True)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def default_test(unit):
+    listing = os.path.join("dv", "tests", "regress", f"{unit}.list")
+    if os.path.exists(listing):
+        with open(listing) as handle:
+            for line in handle:
+                fields = line.split("#", 1)[0].split()
+                if fields:
+                    return fields[0]
+    return "none"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--table", default="dv/mutants/table.tsv")
+    parser.add_argument("--count", type=int, default=30)
+    args = parser.parse_args()
+
+    rows = []
+    taken = set()
+    if os.path.exists(args.table):
+        with open(args.table) as handle:
+            for line in handle:
+                if line.startswith("#") or not line.strip():
+                    continue
+                fields = line.rstrip("\n").split("\t")
+                rows.append(fields)
+                taken.add((fields[2], fields[3]))
+
+    control, data = [], []
+    for unit in UNITS:
+        unit_control, unit_data = candidates(unit)
+        control += [entry for entry in unit_control if tuple(entry.split("\t")[1:]) not in taken]
+        data += [entry for entry in unit_data if tuple(entry.split("\t")[1:]) not in taken]
+    print(f"draw: {len(control)} control and {len(data)} data lines to draw from")
+
+    half = args.count // 2
+    drawn = shuf(control, half) + shuf(data, args.count - half)
+    if len(drawn) < args.count:
+        print(f"draw: only {len(drawn)} lines available", file=sys.stderr)
+        return 1
+
+    next_row = 1 + max((int(fields[0]) for fields in rows), default=0)
+    new_rows = []
+    for entry in drawn:
+        unit, path, number = entry.split("\t")
+        with open(path) as handle:
+            text = handle.read().splitlines()[int(number) - 1]
+        code = text.split("//", 1)[0]
+        usable = [(pattern, replacement, name) for pattern, replacement, name in OPERATORS
+                  if re.search(pattern, code)]
+        pattern, replacement, name = random.choice(usable)
+        mutated = re.sub(pattern, replacement, code, count=1) + text[len(code):]
+        new_rows.append([str(next_row), unit, path, number, text, mutated, default_test(unit)])
+        print(f"draw: row {next_row} {path}:{number} ({name})")
+        next_row += 1
+
+    exists = os.path.exists(args.table)
+    with open(args.table, "a") as handle:
+        if not exists:
+            handle.write("# row\tunit\tfile\tline\told text\tnew text\ttest\n")
+        for row in new_rows:
+            handle.write("\t".join(row) + "\n")
+    print(f"draw: {len(new_rows)} rows added to {args.table}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

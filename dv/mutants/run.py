@@ -1,0 +1,109 @@
+#!/usr/bin/env python3
+"""Apply each enabled row of the mutant table to a copy of the RTL and run its test there."""
+
+import argparse
+import concurrent.futures
+import os
+import shutil
+import subprocess
+import sys
+
+COPY = ["rtl", "dv", "tools", "Makefile"]
+BUILD_FAILED = 3
+
+
+def read_table(path):
+    rows = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            if line.startswith("#") or not line.strip():
+                continue
+            fields = line.rstrip("\n").split("\t")
+            if len(fields) != 7:
+                raise SystemExit(f"{path}:{number}: expected 7 fields, found {len(fields)}")
+            rows.append(fields)
+    return rows
+
+
+def run_row(row, args):
+    number, unit, path, line, old, new, test = row
+    workdir = os.path.abspath(os.path.join(args.build, number))
+    if os.path.exists(workdir):
+        shutil.rmtree(workdir)
+    os.makedirs(workdir)
+    for item in COPY:
+        if os.path.isdir(item):
+            shutil.copytree(item, os.path.join(workdir, item))
+        else:
+            shutil.copy(item, workdir)
+
+    # Apply the fault to the copy
+    target = os.path.join(workdir, path)
+    with open(target) as handle:
+        lines = handle.read().split("\n")
+    index = int(line) - 1
+    if index >= len(lines) or lines[index] != old:
+        return row, "error", "line is gone or changed"
+    lines[index] = new
+    with open(target, "w") as handle:
+        handle.write("\n".join(lines))
+
+    command = [sys.executable, "dv/run_tests.py", "--sim-cmd", args.sim_cmd, "--sim-name",
+               "mutant", "--test", test, "--jobs", "1", "--timeout", str(args.timeout),
+               "--build", "build/test"]
+    try:
+        result = subprocess.run(command, cwd=workdir, capture_output=True, text=True,
+                                timeout=args.timeout + 60)
+    except subprocess.TimeoutExpired:
+        return row, "survived", "wall-clock time-out"
+    output = result.stdout + result.stderr
+    with open(os.path.join(workdir, "run.log"), "w") as handle:
+        handle.write(output)
+    if result.returncode == 0:
+        return row, "survived", "test passed"
+    if "did not build" in output:
+        return row, "error", "did not build"
+    if "time-out" in output:
+        return row, "survived", "time-out"
+    if "no test named" in output:
+        return row, "error", f"no test named {test}"
+    return row, "killed", "test failed"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--sim-cmd", required=True)
+    parser.add_argument("--table", default="dv/mutants/table.tsv")
+    parser.add_argument("--enabled", default="dv/mutants/enabled_units.txt")
+    parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=600)
+    args = parser.parse_args()
+
+    with open(args.enabled) as handle:
+        enabled = {word for line in handle for word in line.split("#", 1)[0].split()}
+    if not enabled:
+        print("mutants: no unit is enabled in", args.enabled)
+        return 0
+    if not os.path.exists(args.table):
+        print(f"mutants: FAIL, {args.table} is missing")
+        return 1
+    rows = [row for row in read_table(args.table) if row[1] in enabled]
+    print(f"mutants: {len(rows)} rows for units {' '.join(sorted(enabled))}", flush=True)
+
+    counts = {"killed": 0, "survived": 0, "error": 0}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for future in concurrent.futures.as_completed([pool.submit(run_row, row, args)
+                                                       for row in rows]):
+            row, outcome, reason = future.result()
+            counts[outcome] += 1
+            print(f"{outcome.upper()} row {row[0]} {row[2]}:{row[3]} test {row[6]}: {reason}",
+                  flush=True)
+
+    print(f"mutants: {counts['killed']} killed, {counts['survived']} survived, "
+          f"{counts['error']} not run", flush=True)
+    return 0 if counts["survived"] == 0 and counts["error"] == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

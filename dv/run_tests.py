@@ -1,0 +1,207 @@
+#!/usr/bin/env python3
+"""Regression runner: reads dv/tests/regress/*.list and runs each line on the simulator."""
+
+import argparse
+import concurrent.futures
+import glob
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+
+BUILD_FAILED = 3
+MODULE_RE = re.compile(r"^\s*module\s+(?:automatic\s+|static\s+)?([A-Za-z_]\w*)", re.M)
+
+
+class Test:
+    def __init__(self, name, filelist, top, seed, plusargs, origin):
+        self.name = name
+        self.filelist = filelist
+        self.top = top
+        self.seed = seed
+        self.plusargs = plusargs
+        self.origin = origin
+
+
+def read_lists(paths):
+    """Return the tests and the lines that could not be parsed."""
+    tests = []
+    errors = []
+    for path in paths:
+        with open(path) as handle:
+            for number, line in enumerate(handle, 1):
+                text = line.split("#", 1)[0].strip()
+                if not text:
+                    continue
+                fields = shlex.split(text)
+                origin = f"{path}:{number}"
+                if len(fields) < 4 or not fields[3].isdigit():
+                    errors.append(f"{origin}: cannot parse '{line.rstrip()}'")
+                    continue
+                bad = [word for word in fields[4:] if not word.startswith("+")]
+                if bad:
+                    errors.append(f"{origin}: not a plusarg: {' '.join(bad)}")
+                    continue
+                tests.append(Test(fields[0], fields[1], fields[2], int(fields[3]), fields[4:], origin))
+    return tests, errors
+
+
+def read_known(path):
+    known = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                text = line.strip()
+                if not text or text.startswith("#"):
+                    continue
+                name, _, reason = text.partition(" ")
+                known[name] = reason.strip() or "no reason given"
+    return known
+
+
+def expand_filelist(path, seen=None):
+    """List the source files named by a file list, following -f and -F."""
+    seen = set() if seen is None else seen
+    files = []
+    if path in seen:
+        return files
+    seen.add(path)
+    with open(path) as handle:
+        words = shlex.split(handle.read(), comments=False)
+    words = [word for word in words if not word.startswith("//")]
+    index = 0
+    while index < len(words):
+        word = words[index]
+        if word in ("-f", "-F") and index + 1 < len(words):
+            target = words[index + 1]
+            if word == "-F":
+                target = os.path.join(os.path.dirname(path), target)
+            files += expand_filelist(target, seen)
+            index += 2
+            continue
+        if not word.startswith(("-", "+")):
+            files.append(word)
+        index += 1
+    return files
+
+
+def design_modules(filelist):
+    """Modules of the design (files under rtl/ but not checkers) for the random start state."""
+    modules = []
+    for path in expand_filelist(filelist):
+        norm = os.path.normpath(path)
+        if not norm.startswith("rtl" + os.sep) or os.sep + "chk" + os.sep in norm:
+            continue
+        with open(norm) as handle:
+            modules += MODULE_RE.findall(handle.read())
+    return sorted(set(modules))
+
+
+def run_one(test, args):
+    workdir = os.path.join(args.build, args.sim_name, f"{test.name}_{test.seed}")
+    os.makedirs(workdir, exist_ok=True)
+    log_path = os.path.join(workdir, "log")
+    start = time.time()
+    try:
+        if not os.path.exists(test.filelist):
+            return test, False, f"missing file list {test.filelist}", 0.0, log_path
+        duts = " ".join(design_modules(test.filelist))
+    except OSError as error:
+        return test, False, f"cannot read file list: {error}", 0.0, log_path
+    command = shlex.split(args.sim_cmd) + [workdir, test.filelist, test.top, str(test.seed), duts] + test.plusargs \
+        + [f"+test_name={test.name}"]
+    with open(log_path, "w") as log:
+        try:
+            result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, timeout=args.timeout)
+            code = result.returncode
+        except subprocess.TimeoutExpired:
+            return test, False, f"time-out after {args.timeout} s", time.time() - start, log_path
+        except OSError as error:
+            return test, False, f"cannot start simulator: {error}", time.time() - start, log_path
+    elapsed = time.time() - start
+    with open(log_path, errors="replace") as log:
+        lines = [line.rstrip("\n") for line in log]
+    passed_line = f"TEST PASSED {test.name}"
+    if code == BUILD_FAILED:
+        return test, False, "did not build", elapsed, log_path
+    if code != 0:
+        return test, False, f"exit code {code}", elapsed, log_path
+    if passed_line not in (line.strip() for line in lines):
+        return test, False, f"no '{passed_line}' line", elapsed, log_path
+    return test, True, "", elapsed, log_path
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--sim-cmd", required=True, help="simulator wrapper command")
+    parser.add_argument("--sim-name", default="sim", help="name used for the build folder")
+    parser.add_argument("--lists", default="dv/tests/regress/*.list")
+    parser.add_argument("--known", default="dv/known_failing.list")
+    parser.add_argument("--test", default="", help="run only this test")
+    parser.add_argument("--seed", default="", help="seed for --test")
+    parser.add_argument("--first-per-testbench", action="store_true",
+                        help="run only the first line of each testbench")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--build", default="build/test")
+    args = parser.parse_args()
+
+    lists = sorted(glob.glob(args.lists))
+    tests, errors = read_lists(lists)
+    known = read_known(args.known)
+    print(f"regression: {len(tests)} tests in {len(lists)} lists, simulator {args.sim_name}", flush=True)
+
+    names = {}
+    for test in tests:
+        if test.name in names:
+            errors.append(f"{test.origin}: test name {test.name} also at {names[test.name]}")
+        names.setdefault(test.name, test.origin)
+
+    if args.test:
+        tests = [test for test in tests if test.name == args.test][:1]
+        if not tests:
+            errors.append(f"no test named {args.test}")
+        elif args.seed:
+            tests[0].seed = int(args.seed)
+    elif args.first_per_testbench:
+        firsts = {}
+        for test in tests:
+            firsts.setdefault((test.filelist, test.top), test)
+        tests = list(firsts.values())
+        print(f"regression: first line of each of {len(tests)} testbenches", flush=True)
+
+    for error in errors:
+        print(f"FAIL list: {error}", flush=True)
+
+    failures = len(errors)
+    known_failures = 0
+    passes = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run_one, test, args) for test in tests]
+        for future in concurrent.futures.as_completed(futures):
+            test, ok, reason, elapsed, log_path = future.result()
+            label = f"{test.name} seed={test.seed} ({elapsed:.1f} s)"
+            if ok:
+                passes += 1
+                note = " (listed as known failing)" if test.name in known else ""
+                print(f"PASS {label}{note}", flush=True)
+            elif test.name in known:
+                known_failures += 1
+                print(f"FAIL {label}: {reason}, known failing: {known[test.name]} [{log_path}]", flush=True)
+            else:
+                failures += 1
+                print(f"FAIL {label}: {reason} [{log_path}]", flush=True)
+
+    total = len(tests)
+    print(f"summary: {passes} passed, {failures} failed, {known_failures} known failing, "
+          f"{total} run", flush=True)
+    if total == 0 and not errors:
+        print("FAIL no tests to run", flush=True)
+        return 1
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,23 @@
+`verilator_config
+
+// Lint waivers for the shipped build, one reason each
+
+// The package holds the register map, record layouts and limits for software and
+// testbenches as well as for the RTL, so not every constant has a reader in the RTL.
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/ul_pkg.sv"
+
+// The EtherType constants are int unsigned and set from 16-bit literals on purpose,
+// so that a compare against a 16-bit field keeps the literal's width.
+lint_off -rule WIDTHEXPAND -file "*rtl/pkg/ul_pkg.sv" -match "*_ETHERTYPE*"
+
+// The suite helpers each test one bit of the two-bit suite code.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/ul_pkg.sv" -match "*'suite'*"
+
+// The W order FIFO is only checked for room through in_ready, its level is not needed.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ul_axi_arb.sv" -match "*w_order_level*"
+
+// Capture inputs, PPS and periodic outputs of the clock are not built yet, so their pins
+// and configuration have no reader until they are.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/phc/ul_phc.sv" -match "*capture_in*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ul_cfg_if.sv" -match "*'phc_ctrl'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ul_cfg_if.sv" -match "*'phc_per_*"
