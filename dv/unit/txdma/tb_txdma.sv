@@ -1,0 +1,1212 @@
+// TX DMA unit testbench
+
+`timescale 1ns / 1ps
+
+module tb_txdma;
+  import ul_pkg::*;
+
+  localparam realtime CLK_PERIOD = 2.56ns;
+  localparam int unsigned WATCHDOG_IDLE = 100000;
+  localparam longint unsigned RING_REGION = 64'h10_0000_0000;
+  localparam longint unsigned ARENA_REGION = 64'h20_0000_0000;
+  localparam longint unsigned CPL_REGION = 64'h30_0000_0000;
+  localparam longint unsigned ARENA_BYTES = 4 * 1024 * 1024;
+  localparam int unsigned LINE_LIMIT = 8;
+
+  // Expected frame
+  class expected_frame;
+    int unsigned            ring;
+    int unsigned            index;
+    byte unsigned           bytes       [$];
+    tx_status_e             status;
+    logic            [15:0] cookie;
+    logic            [ 2:0] sc;
+    logic                   macsec;
+    logic                   launch;
+    logic            [63:0] launch_ns;
+    logic            [31:0] launch_frac;
+    longint unsigned        error_lines [$];
+    string                  layout;
+  endclass
+
+  logic clk = 1'b0;
+  logic rst_n;
+  longint unsigned cycle;
+
+  always #(CLK_PERIOD / 2) clk = !clk;
+
+  ul_cfg_if cfg ();
+  ul_axi_if #(.ID_W(DMA_ID_W)) axi ();
+  ul_page_if page ();
+  ul_txcpl_if tx_cpl ();
+
+  ul_txdma u_dut (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .cfg   (cfg.txdma),
+      .axi   (axi.manager),
+      .page  (page.dma),
+      .tx_cpl(tx_cpl.dma)
+  );
+
+  // Test knobs
+  string                   test_name;
+  int unsigned             frame_total;
+  int unsigned             lat_min;
+  int unsigned             lat_max;
+  int unsigned             ar_stall_pct;
+  int unsigned             aw_stall_pct;
+  int unsigned             w_stall_pct;
+  int unsigned             r_gap_pct;
+  int unsigned             wr_stall_pct;
+  int unsigned             fr_stall_pct;
+  int unsigned             rsv_stall_pct;
+  bit                      last_stall;
+  int unsigned             last_stall_cycles;
+  bit                      rsv_block_windows;
+  logic            [  7:0] ring_mask;
+  int unsigned             ring_size_cfg;
+  int unsigned             inline_pct;
+  int unsigned             len_min;
+  int unsigned             len_max;
+  int unsigned             bad_pct;
+  int unsigned             data_err_pct;
+  int unsigned             desc_err_pct;
+  int unsigned             cpl_pct;
+  int unsigned             cpl_size_cfg;
+  int unsigned             cpl_head_delay;
+  int unsigned             coalesce_cfg;
+  int unsigned             soft_resets;
+  bit                      measure;
+  bit                      enable_toggle;
+  int unsigned             b_err_pct;
+  real                     rate_target;
+
+  // Memory and error marks
+  bit              [127:0] mem               [longint unsigned];
+  bit                      bad_line          [longint unsigned];
+
+  // Software state
+  int unsigned             sw_tail           [NUM_CLASSES];
+  longint unsigned         arena_ptr         [NUM_CLASSES];
+  expected_frame           pending           [NUM_CLASSES]      [$];
+  int unsigned             posted;
+  int unsigned             received;
+  int unsigned             received_ok;
+  int unsigned             received_bytes;
+  longint unsigned         wire_bytes;
+  longint unsigned         first_fr_cycle;
+  longint unsigned         last_fr_cycle;
+  longint unsigned         last_progress;
+  bit                      producer_pause;
+  bit                      producer_done;
+  int unsigned             bad_kind_seen     [         10];
+
+  // Completion state
+  tx_cpl_t                 cpl_expected      [          $];
+  int unsigned             cpl_sent;
+  int unsigned             cpl_checked;
+  int unsigned             sw_cpl_head;
+  int unsigned             ring_full_events;
+  int unsigned             cpl_events;
+  bit                      cpl_enable;
+
+  // AXI statistics
+  int unsigned             ar_count;
+  int unsigned             aw_count;
+  int unsigned             error_bursts;
+  int unsigned             bus_error_events;
+
+  // Count every failure so the run never reports a pass after one
+  int unsigned             errors;
+
+  function automatic void fail(string message);
+    errors++;
+    $error("%s", message);
+  endfunction
+
+  function automatic int unsigned rand_range(int unsigned low, int unsigned high);
+    return low + ($urandom % (high - low + 1));
+  endfunction
+
+  function automatic bit chance(int unsigned pct);
+    return ($urandom % 100) < pct;
+  endfunction
+
+  // Byte access to the sparse memory
+  function automatic void mem_write_byte(longint unsigned addr, byte unsigned value);
+    longint unsigned line = addr >> 4;
+    bit [127:0] word = mem.exists(line) ? mem[line] : '0;
+    word[8*(addr%16)+:8] = value;
+    mem[line] = word;
+  endfunction
+
+  function automatic byte unsigned mem_read_byte(longint unsigned addr);
+    longint unsigned line = addr >> 4;
+    bit [127:0] word = mem.exists(line) ? mem[line] : '0;
+    return word[8*(addr%16)+:8];
+  endfunction
+
+  // Choose the test
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "inline";
+    if (!$value$plusargs("frames=%d", frame_total)) frame_total = 400;
+    lat_min = 78;
+    lat_max = 390;
+    ar_stall_pct = 20;
+    aw_stall_pct = 20;
+    w_stall_pct = 20;
+    r_gap_pct = 10;
+    wr_stall_pct = 30;
+    fr_stall_pct = 20;
+    rsv_stall_pct = 10;
+    last_stall = 1'b0;
+    last_stall_cycles = 0;
+    rsv_block_windows = 1'b0;
+    ring_mask = 8'h01;
+    ring_size_cfg = 64;
+    inline_pct = 0;
+    len_min = FRAME_MIN;
+    len_max = FRAME_MAX;
+    bad_pct = 0;
+    data_err_pct = 0;
+    desc_err_pct = 0;
+    cpl_pct = 5;
+    cpl_size_cfg = 64;
+    cpl_head_delay = 0;
+    coalesce_cfg = 16;
+    soft_resets = 0;
+    measure = 1'b0;
+    enable_toggle = 1'b0;
+    b_err_pct = 0;
+    rate_target = 0.0;
+    case (test_name)
+      "inline": begin
+        inline_pct = 100;
+        len_max = INLINE_MAX;
+      end
+      "gather": begin
+        inline_pct = 0;
+      end
+      "wrap": begin
+        inline_pct = 50;
+        ring_size_cfg = 7;
+        cpl_size_cfg = 5;
+        ring_mask = 8'h05;
+      end
+      "all_rings": begin
+        inline_pct = 40;
+        ring_mask = 8'hFF;
+        ring_size_cfg = 24;
+      end
+      "malformed": begin
+        inline_pct = 40;
+        bad_pct = 35;
+        ring_mask = 8'h93;
+      end
+      "bus_error": begin
+        inline_pct = 40;
+        data_err_pct = 10;
+        desc_err_pct = 10;
+        ring_mask = 8'h31;
+        b_err_pct = 5;
+      end
+      "page_full": begin
+        inline_pct = 30;
+        rsv_block_windows = 1'b1;
+        ring_mask = 8'h0F;
+      end
+      "cpl_full": begin
+        inline_pct = 50;
+        cpl_pct = 60;
+        cpl_size_cfg = 16;
+        cpl_head_delay = 400;
+      end
+      "last_stall": begin
+        inline_pct = 40;
+        last_stall = 1'b1;
+        last_stall_cycles = 6;
+        ring_mask = 8'h03;
+        cpl_pct = 20;
+      end
+      "enable": begin
+        inline_pct = 40;
+        ring_mask = 8'h55;
+        enable_toggle = 1'b1;
+      end
+      "soft_reset": begin
+        inline_pct = 40;
+        ring_mask = 8'hC3;
+        soft_resets = 3;
+        cpl_pct = 20;
+      end
+      "rate_inline": begin
+        inline_pct = 100;
+        len_min = 64;
+        len_max = 64;
+        ring_size_cfg = 1024;
+        ar_stall_pct = 0;
+        aw_stall_pct = 0;
+        w_stall_pct = 0;
+        r_gap_pct = 0;
+        wr_stall_pct = 25;
+        fr_stall_pct = 0;
+        rsv_stall_pct = 0;
+        cpl_pct = 0;
+        measure = 1'b1;
+        rate_target = 25.0e9 / (8.0 * (64 + 4 + 24 + 20));
+      end
+      "rate_random": begin
+        inline_pct = 0;
+        len_min = 64;
+        len_max = 2000 - FCS_BYTES;
+        ring_size_cfg = 256;
+        ar_stall_pct = 0;
+        aw_stall_pct = 0;
+        w_stall_pct = 0;
+        r_gap_pct = 0;
+        wr_stall_pct = 25;
+        fr_stall_pct = 0;
+        rsv_stall_pct = 0;
+        cpl_pct = 0;
+        measure = 1'b1;
+      end
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+    void'($value$plusargs("lat_min=%d", lat_min));
+    void'($value$plusargs("lat_max=%d", lat_max));
+    $display("[tb_txdma] test %s, %0d frames, read latency %0d to %0d cycles", test_name,
+             frame_total, lat_min, lat_max);
+  end
+
+  // Clock count and watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && !producer_pause && (cycle - last_progress > WATCHDOG_IDLE)) begin
+      $fatal(1, "watchdog: no progress for %0d cycles (posted %0d received %0d)", WATCHDOG_IDLE,
+             posted, received);
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // AXI read subordinate
+  // ------------------------------------------------------------------
+  typedef struct {
+    int unsigned     id;
+    longint unsigned addr;
+    int unsigned     beats;
+    int unsigned     beat;
+    longint unsigned ready_at;
+    int unsigned     stall;
+    bit              failed;
+  } read_job_t;
+
+  read_job_t          read_jobs [$];
+  bit          [15:0] read_busy;
+  int                 r_job;
+  int unsigned        ar_hold;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      axi.ar_ready <= 1'b0;
+      axi.r_valid <= 1'b0;
+      axi.r_id <= '0;
+      axi.r_data <= '0;
+      axi.r_resp <= '0;
+      axi.r_last <= 1'b0;
+      read_jobs.delete();
+      read_busy = '0;
+      r_job = -1;
+      ar_hold = 0;
+    end else begin
+      // Accept an address
+      if (axi.ar_valid && axi.ar_ready) begin
+        read_job_t job;
+        longint unsigned last_addr;
+        job.id = axi.ar_id;
+        job.addr = axi.ar_addr;
+        job.beats = axi.ar_len + 1;
+        job.beat = 0;
+        job.ready_at = cycle + rand_range(lat_min, lat_max);
+        job.stall = last_stall ? last_stall_cycles : 0;
+        job.failed = 1'b0;
+        last_addr = job.addr + 16 * job.beats - 1;
+        if (job.id >= TX_READ_IDS) fail($sformatf("AR ID %0d outside the TX read range", job.id));
+        if (read_busy[job.id]) fail($sformatf("AR ID %0d reused while outstanding", job.id));
+        if (job.beats > AXI_MAX_BEATS) fail($sformatf("AR burst of %0d beats", job.beats));
+        if ((job.addr >> 12) != (last_addr >> 12))
+          fail($sformatf("AR at %h crosses 4 KB", job.addr));
+        if (job.addr % 16 != 0) fail($sformatf("AR at %h not beat aligned", job.addr));
+        read_busy[job.id] = 1'b1;
+        read_jobs.push_back(job);
+        ar_count++;
+        ar_hold = last_stall ? last_stall_cycles : 0;
+      end
+      if (ar_hold != 0) begin
+        axi.ar_ready <= 1'b0;
+        ar_hold--;
+      end else begin
+        axi.ar_ready <= !chance(ar_stall_pct);
+      end
+
+      // Retire the beat just taken
+      if (axi.r_valid && axi.r_ready) begin
+        read_jobs[r_job].beat++;
+        if (axi.r_last) begin
+          if (read_jobs[r_job].failed) error_bursts++;
+          read_busy[read_jobs[r_job].id] = 1'b0;
+          read_jobs.delete(r_job);
+        end
+      end else if (axi.r_valid) begin
+        fail($sformatf("r_ready low"));
+      end
+      axi.r_valid <= 1'b0;
+      axi.r_last  <= 1'b0;
+      r_job = -1;
+
+      // Pick any ready burst and send its next beat
+      if (!chance(r_gap_pct)) begin
+        int candidates[$];
+        candidates.delete();
+        foreach (read_jobs[j]) begin
+          if (read_jobs[j].ready_at <= cycle) begin
+            if ((read_jobs[j].beat + 1 == read_jobs[j].beats) && (read_jobs[j].stall != 0)) begin
+              read_jobs[j].stall--;
+            end else begin
+              candidates.push_back(j);
+            end
+          end
+        end
+        if (candidates.size() != 0) begin
+          automatic int pick = candidates[$urandom%candidates.size()];
+          automatic longint unsigned line = (read_jobs[pick].addr >> 4) + read_jobs[pick].beat;
+          automatic bit failing = bad_line.exists(line);
+          r_job = pick;
+          axi.r_valid <= 1'b1;
+          axi.r_id <= DMA_ID_W'(read_jobs[pick].id);
+          axi.r_data <= mem.exists(line) ? mem[line] : {4{32'hDEAD_BEEF}};
+          axi.r_resp <= failing ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+          axi.r_last <= (read_jobs[pick].beat + 1 == read_jobs[pick].beats);
+          if (failing) read_jobs[pick].failed = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // AXI write subordinate
+  // ------------------------------------------------------------------
+  typedef struct {
+    int unsigned     id;
+    longint unsigned addr;
+    int unsigned     beats;
+    int unsigned     beat;
+  } write_job_t;
+
+  typedef struct {
+    int unsigned     id;
+    longint unsigned ready_at;
+  } write_resp_t;
+
+  write_job_t         write_jobs [$];
+  write_resp_t        write_resps[$];
+  bit          [31:0] write_busy;
+  int                 b_pick;
+  int unsigned        aw_hold;
+  int unsigned        w_hold;
+  bit                 w_stalled;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      axi.aw_ready <= 1'b0;
+      axi.w_ready <= 1'b0;
+      axi.b_valid <= 1'b0;
+      axi.b_id <= '0;
+      axi.b_resp <= '0;
+      write_jobs.delete();
+      write_resps.delete();
+      write_busy = '0;
+      b_pick = -1;
+      aw_hold = 0;
+      w_hold = 0;
+      w_stalled = 1'b0;
+    end else begin
+      if (axi.aw_valid && axi.aw_ready) begin
+        write_job_t job;
+        longint unsigned last_addr;
+        job.id = axi.aw_id;
+        job.addr = axi.aw_addr;
+        job.beats = axi.aw_len + 1;
+        job.beat = 0;
+        last_addr = job.addr + 16 * job.beats - 1;
+        if (job.id < 16) fail($sformatf("AW ID %0d outside the completion range", job.id));
+        if (write_busy[job.id]) fail($sformatf("AW ID %0d reused while outstanding", job.id));
+        if (job.beats > AXI_MAX_BEATS) fail($sformatf("AW burst of %0d beats", job.beats));
+        if ((job.addr >> 12) != (last_addr >> 12))
+          fail($sformatf("AW at %h crosses 4 KB", job.addr));
+        write_busy[job.id] = 1'b1;
+        write_jobs.push_back(job);
+        aw_count++;
+        aw_hold = last_stall ? last_stall_cycles : 0;
+      end
+      if (aw_hold != 0) begin
+        axi.aw_ready <= 1'b0;
+        aw_hold--;
+      end else begin
+        axi.aw_ready <= !chance(aw_stall_pct);
+      end
+
+      if (axi.w_valid && axi.w_ready) begin
+        if (write_jobs.size() == 0) begin
+          fail($sformatf("W beat without a burst"));
+        end else begin
+          automatic longint unsigned line = (write_jobs[0].addr >> 4) + write_jobs[0].beat;
+          if (axi.w_strb != '1) fail($sformatf("partial write strobe"));
+          mem[line] = axi.w_data;
+          write_jobs[0].beat++;
+          if (axi.w_last != (write_jobs[0].beat == write_jobs[0].beats)) begin
+            fail($sformatf(
+                 "w_last wrong at beat %0d of %0d", write_jobs[0].beat, write_jobs[0].beats));
+          end
+          if (write_jobs[0].beat == write_jobs[0].beats) begin
+            write_resp_t resp;
+            resp.id = write_jobs[0].id;
+            resp.ready_at = cycle + rand_range(lat_min / 2, lat_max / 2);
+            write_resps.push_back(resp);
+            write_jobs.pop_front();
+          end
+        end
+      end
+      if (axi.w_valid && axi.w_ready) w_stalled = 1'b0;
+      if (!w_stalled && last_stall && axi.w_valid && axi.w_last) begin
+        w_hold = last_stall_cycles;
+        w_stalled = 1'b1;
+      end
+      if (w_hold != 0) begin
+        axi.w_ready <= 1'b0;
+        w_hold--;
+      end else begin
+        axi.w_ready <= !chance(w_stall_pct);
+      end
+
+      if (axi.b_valid && axi.b_ready) begin
+        write_busy[write_resps[b_pick].id] = 1'b0;
+        write_resps.delete(b_pick);
+        axi.b_valid <= 1'b0;
+        b_pick = -1;
+      end
+      if (b_pick < 0) begin
+        int candidates[$];
+        candidates.delete();
+        foreach (write_resps[j]) begin
+          if (write_resps[j].ready_at <= cycle) candidates.push_back(j);
+        end
+        if (candidates.size() != 0) begin
+          b_pick = candidates[$urandom%candidates.size()];
+          axi.b_valid <= 1'b1;
+          axi.b_id <= DMA_ID_W'(write_resps[b_pick].id);
+          if (chance(b_err_pct)) begin
+            axi.b_resp <= AXI_RESP_SLVERR;
+            error_bursts++;
+          end else begin
+            axi.b_resp <= AXI_RESP_OKAY;
+          end
+        end
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Page store model
+  // ------------------------------------------------------------------
+  int unsigned              rsv_pages_q[$];
+  int unsigned              rsv_class_q[$];
+  logic        [LINE_W-1:0] lines      [$];
+  int                       line_class;
+  int unsigned              rsv_window;
+  int unsigned              wr_hold;
+  bit                       wr_stalled;
+
+  function automatic int unsigned expected_lines(int unsigned ring);
+    if (pending[ring].size() == 0) return 0;
+    if (pending[ring][0].status != TX_ST_OK) return 0;
+    return (pending[ring][0].bytes.size() + LINE_BYTES - 1) / LINE_BYTES;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      page.rsv_ready <= 1'b0;
+      page.wr_ready  <= 1'b0;
+      page.fr_ready  <= 1'b0;
+      rsv_pages_q.delete();
+      rsv_class_q.delete();
+      lines.delete();
+      line_class = -1;
+      rsv_window = 0;
+      wr_hold = 0;
+      wr_stalled = 1'b0;
+    end else if (cfg.tx_clear) begin
+      // Drop what the page store held, as the DUT does in this cycle
+      for (int r = 0; r < NUM_CLASSES; r++) begin
+        foreach (pending[r][i]) begin
+          foreach (pending[r][i].error_lines[k]) bad_line.delete(pending[r][i].error_lines[k]);
+        end
+        pending[r].delete();
+      end
+      rsv_pages_q.delete();
+      rsv_class_q.delete();
+      lines.delete();
+    end else begin
+      // Reservations
+      if (page.rsv_valid && page.rsv_ready) begin
+        if ((page.rsv_pages == 0) || (page.rsv_pages > FRAME_PAGES_MAX)) begin
+          fail($sformatf("reservation of %0d pages", page.rsv_pages));
+        end
+        rsv_pages_q.push_back(page.rsv_pages);
+        rsv_class_q.push_back(page.rsv_class);
+      end
+      if (rsv_block_windows && (rsv_window == 0) && chance(1)) begin
+        rsv_window = rand_range(500, 3000);
+      end
+      if (rsv_window != 0) begin
+        rsv_window--;
+        page.rsv_ready <= 1'b0;
+      end else begin
+        page.rsv_ready <= !chance(rsv_stall_pct);
+      end
+
+      // Lines
+      if (page.wr_valid && page.wr_ready) begin
+        if (rsv_pages_q.size() == 0) fail($sformatf("line without a reservation"));
+        if (lines.size() == 0) line_class = page.wr_class;
+        else if (line_class != int'(page.wr_class))
+          fail($sformatf("lines of two classes interleaved"));
+        if ((rsv_class_q.size() != 0) && (rsv_class_q[0] != page.wr_class)) begin
+          fail($sformatf(
+               "line of class %0d under a reservation of class %0d", page.wr_class, rsv_class_q[0]
+               ));
+        end
+        lines.push_back(page.wr_data);
+        if ((rsv_pages_q.size() != 0) && (lines.size() > rsv_pages_q[0] * LINE_LIMIT)) begin
+          fail($sformatf("more lines than reserved pages hold"));
+        end
+      end
+      if (page.wr_valid && page.wr_ready) wr_stalled = 1'b0;
+      if (!wr_stalled && last_stall && page.wr_valid && (lines.size() + 1 == expected_lines(
+              page.wr_class
+          ))) begin
+        wr_hold = last_stall_cycles;
+        wr_stalled = 1'b1;
+      end
+      if (wr_hold != 0) begin
+        page.wr_ready <= 1'b0;
+        wr_hold--;
+      end else begin
+        page.wr_ready <= !chance(wr_stall_pct);
+      end
+
+      // Frames
+      if (page.fr_valid && page.fr_ready) begin
+        check_frame(page.fr_class, page.fr);
+      end
+      page.fr_ready <= !chance(fr_stall_pct);
+    end
+  end
+
+  task automatic check_frame(input int unsigned ring, input tx_frame_t fr);
+    expected_frame exp;
+    last_progress = cycle;
+    if (pending[ring].size() == 0) begin
+      fail($sformatf("frame on class %0d with nothing expected", ring));
+      return;
+    end
+    exp = pending[ring].pop_front();
+    if (fr.status != exp.status) begin
+      fail($sformatf(
+           "class %0d index %0d: status %0d, expected %0d", ring, exp.index, fr.status, exp.status
+           ));
+    end
+    if (fr.desc_index != exp.index[RING_IDX_W-1:0]) begin
+      fail($sformatf("class %0d: desc_index %0d, expected %0d", ring, fr.desc_index, exp.index));
+    end
+    if (fr.cookie != exp.cookie) begin
+      fail($sformatf(
+           "class %0d index %0d: cookie %h, expected %h", ring, exp.index, fr.cookie, exp.cookie));
+    end
+    if (exp.status == TX_ST_OK) begin
+      int unsigned count = (exp.bytes.size() + LINE_BYTES - 1) / LINE_BYTES;
+      if (fr.frame_len != exp.bytes.size()) begin
+        fail($sformatf(
+             "class %0d index %0d: frame_len %0d, expected %0d",
+             ring,
+             exp.index,
+             fr.frame_len,
+             exp.bytes.size()
+             ));
+      end
+      if ((fr.sc != exp.sc) || (fr.macsec != exp.macsec) || (fr.launch != exp.launch)) begin
+        fail($sformatf("class %0d index %0d: sc/macsec/launch differ", ring, exp.index));
+      end
+      if (exp.launch && ((fr.launch_time.ns != exp.launch_ns) || (fr.launch_time.frac != exp.launch_frac))) begin
+        fail($sformatf(
+             "class %0d index %0d: launch time %0d.%h, expected %0d.%h",
+             ring,
+             exp.index,
+             fr.launch_time.ns,
+             fr.launch_time.frac,
+             exp.launch_ns,
+             exp.launch_frac
+             ));
+      end
+      if (lines.size() != count) begin
+        fail($sformatf(
+             "class %0d index %0d: %0d lines, expected %0d", ring, exp.index, lines.size(), count));
+      end else begin
+        for (int i = 0; i < count * LINE_BYTES; i++) begin
+          byte unsigned want = (i < exp.bytes.size()) ? exp.bytes[i] : 8'h00;
+          byte unsigned got = lines[i/LINE_BYTES][8*(i%LINE_BYTES)+:8];
+          if (got != want) begin
+            fail($sformatf(
+                 "class %0d index %0d: byte %0d is %h, expected %h (buffers%s)",
+                 ring,
+                 exp.index,
+                 i,
+                 got,
+                 want,
+                 exp.layout
+                 ));
+            break;
+          end
+        end
+      end
+      received_ok++;
+      received_bytes += exp.bytes.size();
+      wire_bytes += exp.bytes.size() + FCS_BYTES + SECTAG_BYTES + ICV_BYTES + PREAMBLE_BYTES + GAP_BYTES;
+    end else if (fr.frame_len != 0) begin
+      fail($sformatf("error record with frame_len %0d", fr.frame_len));
+    end
+    if (lines.size() != 0) begin
+      if (rsv_pages_q.size() == 0) begin
+        fail($sformatf("frame lines without a reservation"));
+      end else begin
+        if (rsv_pages_q[0] != (exp.bytes.size() + TXBUF_PAGE_BYTES - 1) / TXBUF_PAGE_BYTES) begin
+          fail($sformatf("class %0d index %0d: %0d pages reserved", ring, exp.index, rsv_pages_q[0]
+               ));
+        end
+        void'(rsv_pages_q.pop_front());
+        void'(rsv_class_q.pop_front());
+      end
+    end
+    foreach (exp.error_lines[i]) bad_line.delete(exp.error_lines[i]);
+    lines.delete();
+    if (received == 0) first_fr_cycle = cycle;
+    last_fr_cycle = cycle;
+    received++;
+  endtask
+
+  // ------------------------------------------------------------------
+  // Driver: descriptors and buffers
+  // ------------------------------------------------------------------
+  function automatic longint unsigned ring_base(int unsigned ring);
+    // Start each ring one entry before a 4 KB boundary
+    return RING_REGION + ring * 40'h10_0000 + 40'hFC0;
+  endfunction
+
+  function automatic longint unsigned arena_take(int unsigned ring, int unsigned len);
+    longint unsigned addr;
+    if (arena_ptr[ring] + len + 64 > ARENA_BYTES) arena_ptr[ring] = 0;
+    if (chance(20)) begin
+      // Put the buffer across a 4 KB boundary
+      longint unsigned next = ((arena_ptr[ring] >> 12) + 1) << 12;
+      longint unsigned start;
+      if ((next + len + 64 <= ARENA_BYTES) && (len > 1)) begin
+        start = next - rand_range(1, len - 1);
+        if (start > arena_ptr[ring]) arena_ptr[ring] = start;
+      end
+    end
+    addr = ARENA_REGION + ring * 40'h100_0000 + arena_ptr[ring];
+    arena_ptr[ring] += len + rand_range(32, 72);
+    return addr;
+  endfunction
+
+  function automatic void write_entry_bytes(int unsigned ring, int unsigned index,
+                                            int unsigned offset, byte unsigned value);
+    mem_write_byte(ring_base(ring) + 64 * index + offset, value);
+  endfunction
+
+  function automatic int unsigned ring_used(int unsigned ring);
+    int unsigned head = cfg.txr_head[ring];
+    return (sw_tail[ring] + ring_size_cfg - head) % ring_size_cfg;
+  endfunction
+
+  // Post one frame, returns after the tail moves
+  task automatic post_frame(input int unsigned ring);
+    expected_frame exp = new();
+    tx_desc_t desc;
+    int unsigned len;
+    int unsigned entries;
+    int unsigned bad_kind;
+    bit inline_frame;
+    bit desc_fail;
+    bit data_fail;
+    int unsigned nbuf;
+    int unsigned lens[4];
+    longint unsigned addrs[4];
+    logic [63:0] sec;
+    logic [31:0] ns;
+    longint unsigned now;
+
+    inline_frame = chance(inline_pct);
+    len = rand_range(len_min, inline_frame && (len_max > INLINE_MAX) ? INLINE_MAX : len_max);
+    bad_kind = chance(bad_pct) ? rand_range(1, 9) : 0;
+    desc_fail = !inline_frame && chance(desc_err_pct) && (bad_kind == 0);
+    data_fail = chance(data_err_pct) && (bad_kind == 0) && !desc_fail;
+
+    exp.ring = ring;
+    exp.index = sw_tail[ring];
+    exp.cookie = 16'($urandom);
+    exp.sc = 3'($urandom);
+    exp.macsec = chance(50);
+    exp.launch = chance(40);
+    sec = {31'd0, 33'($urandom) | {$urandom} << 1};
+    sec = sec & 64'h1_FFFF_FFFF;
+    ns = $urandom % 1_000_000_000;
+    exp.launch_frac = $urandom;
+    exp.launch_ns = sec * 64'd1_000_000_000 + 64'(ns);
+    for (int i = 0; i < len; i++) exp.bytes.push_back(8'($urandom));
+    exp.status = TX_ST_OK;
+
+    desc = '0;
+    desc.cookie = exp.cookie;
+    desc.sc = {5'd0, exp.sc};
+    desc.flags[TXD_FLAG_MACSEC] = exp.macsec;
+    desc.flags[TXD_FLAG_LAUNCH] = exp.launch;
+    desc.launch_sec = sec;
+    desc.launch_ns = ns;
+    desc.launch_frac = exp.launch_frac;
+    desc.frame_len = 16'(len);
+
+    if (inline_frame) begin
+      desc.flags[TXD_FLAG_INLINE] = 1'b1;
+      desc.num_buffers = 0;
+    end else begin
+      int unsigned left = len;
+      nbuf = rand_range(1, 4);
+      for (int b = 0; b < nbuf; b++) begin
+        lens[b] = (b == nbuf - 1) ? left : rand_range(0, left);
+        if (chance(10) && (b != nbuf - 1)) lens[b] = 0;
+        left -= lens[b];
+      end
+      for (int b = 0; b < nbuf; b++) begin
+        addrs[b] = arena_take(ring, lens[b]);
+      end
+      desc.num_buffers = 8'(nbuf);
+      for (int b = 0; b < nbuf; b++)
+      exp.layout = {exp.layout, $sformatf(" %h+%0d", addrs[b], lens[b])};
+      desc.buf0_addr = addrs[0];
+      desc.buf0_len  = 16'(lens[0]);
+      desc.buf1_addr = (nbuf > 1) ? addrs[1] : 64'h0;
+      desc.buf1_len  = (nbuf > 1) ? 16'(lens[1]) : 16'h0;
+      desc.buf2_addr = (nbuf > 2) ? addrs[2] : 64'h0;
+      desc.buf2_len  = (nbuf > 2) ? 16'(lens[2]) : 16'h0;
+      desc.buf3_addr = (nbuf > 3) ? addrs[3] : 64'h0;
+      desc.buf3_len  = (nbuf > 3) ? 16'(lens[3]) : 16'h0;
+    end
+
+    // Break the descriptor on purpose
+    case (bad_kind)
+      1: begin
+        desc.flags[TXD_FLAG_INLINE] = 1'b0;
+        desc.num_buffers = 0;
+      end
+      2: desc.num_buffers = 8'(rand_range(5, 255));
+      3: begin
+        desc.flags[TXD_FLAG_INLINE] = 1'b1;
+        desc.num_buffers = 0;
+        desc.frame_len = 16'(rand_range(INLINE_MAX + 1, 4000));
+      end
+      4: begin
+        if (inline_frame) begin
+          desc.sc = 8'(rand_range(TX_SCS, 255));
+        end else begin
+          desc.buf0_len = desc.buf0_len + 16'(rand_range(1, 3));
+        end
+      end
+      5: desc.frame_len = 16'(rand_range(0, FRAME_MIN - 1));
+      6: desc.frame_len = 16'(rand_range(FRAME_MAX + 1, 5000));
+      7: desc.sc = 8'(rand_range(TX_SCS, 255));
+      8: begin
+        desc.flags[TXD_FLAG_LAUNCH] = 1'b1;
+        desc.launch_sec = 64'h2_0000_0000 + {$urandom, $urandom} % 64'hFFFF_0000_0000;
+      end
+      9: begin
+        desc.flags[TXD_FLAG_LAUNCH] = 1'b1;
+        desc.launch_ns = 1_000_000_000 + ($urandom % 100);
+      end
+      default: begin
+      end
+    endcase
+    if (bad_kind != 0) begin
+      exp.status = TX_ST_DESC_ERROR;
+      bad_kind_seen[bad_kind]++;
+    end
+    if (desc_fail) exp.status = TX_ST_BUS_ERROR;
+    if (data_fail) exp.status = TX_ST_BUS_ERROR;
+
+    // Entries this descriptor takes
+    if (desc.flags[TXD_FLAG_INLINE] && (desc.num_buffers == 0) && !desc_fail) begin
+      int unsigned carried = (desc.frame_len > INLINE_MAX) ? INLINE_MAX : desc.frame_len;
+      entries = 1 + (carried + 63) / 64;
+    end else begin
+      entries = 1;
+    end
+
+    // Wait for room in the ring
+    now = cycle;
+    while (ring_used(
+        ring
+    ) + entries > ring_size_cfg - 1) begin
+      @(posedge clk);
+      if (producer_pause) return;
+    end
+
+    // Clear failure marks left on reused entries
+    for (int e = 0; e < entries; e++) begin
+      longint unsigned first = (ring_base(ring) + 64 * ((sw_tail[ring] + e) % ring_size_cfg)) / 16;
+      for (int k = 0; k < 4; k++) bad_line.delete(first + k);
+    end
+    for (int i = 0; i < TX_DESC_BYTES; i++) begin
+      write_entry_bytes(ring, sw_tail[ring], i, desc[8*i+:8]);
+    end
+    for (int e = 1; e < entries; e++) begin
+      int unsigned index = (sw_tail[ring] + e) % ring_size_cfg;
+      for (int i = 0; i < TX_DESC_BYTES; i++) begin
+        int unsigned pos = 64 * (e - 1) + i;
+        write_entry_bytes(ring, index, i, (pos < len) ? exp.bytes[pos] : 8'($urandom));
+      end
+    end
+    if (!inline_frame && (bad_kind == 0)) begin
+      for (int b = 0; b < nbuf; b++) begin
+        int unsigned base = 0;
+        for (int k = 0; k < b; k++) base += lens[k];
+        for (int i = 0; i < lens[b]; i++) mem_write_byte(addrs[b] + i, exp.bytes[base+i]);
+      end
+    end
+
+    // Mark a line that will fail; marks on ring entries are cleared when the entry is reused
+    if (desc_fail) begin
+      longint unsigned line = (ring_base(ring) + 64 * sw_tail[ring]) / 16 + rand_range(0, 3);
+      bad_line[line] = 1'b1;
+    end
+    if (data_fail) begin
+      longint unsigned line;
+      if (inline_frame) begin
+        int unsigned e = rand_range(1, entries - 1);
+        line = (ring_base(ring) + 64 * ((sw_tail[ring] + e) % ring_size_cfg)) / 16 +
+            rand_range(0, 3);
+      end else begin
+        int unsigned b;
+        do b = rand_range(0, nbuf - 1); while (lens[b] == 0);
+        line = (addrs[b] + rand_range(0, lens[b] - 1)) / 16;
+        exp.error_lines.push_back(line);
+      end
+      bad_line[line] = 1'b1;
+    end
+
+    pending[ring].push_back(exp);
+    sw_tail[ring] = (sw_tail[ring] + entries) % ring_size_cfg;
+    cfg.txr_tail[ring] = RING_IDX_W'(sw_tail[ring]);
+    posted++;
+  endtask
+
+  // ------------------------------------------------------------------
+  // Completion source and reader
+  // ------------------------------------------------------------------
+  int unsigned cpl_head_wait;
+  bit          cpl_reader_hold;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tx_cpl.valid <= 1'b0;
+      tx_cpl.rec   <= '0;
+    end else if (cfg.tx_clear) begin
+      cpl_expected.delete();
+    end else begin
+      if (tx_cpl.valid && tx_cpl.ready) begin
+        cpl_expected.push_back(tx_cpl.rec);
+        tx_cpl.valid <= 1'b0;
+        cpl_sent++;
+      end
+      if ((!tx_cpl.valid || tx_cpl.ready) && cpl_enable && chance(cpl_pct)) begin
+        tx_cpl_t rec;
+        rec = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+        tx_cpl.valid <= 1'b1;
+        tx_cpl.rec   <= rec;
+      end
+      if (tx_cpl.valid && !tx_cpl.ready) begin
+        // Keep the record stable until it is taken
+        tx_cpl.valid <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sw_cpl_head   = 0;
+      cpl_head_wait = 0;
+    end else begin
+      if (cfg.ev_tx_cpl_ring_full) ring_full_events++;
+      if (cfg.ev_tx_cpl) cpl_events++;
+      if (cfg.ev_tx_bus_error) bus_error_events++;
+      if (cpl_head_wait != 0) begin
+        cpl_head_wait--;
+      end else if (!cpl_reader_hold && (sw_cpl_head != cfg.txc_tail)) begin
+        // Read every new record
+        while (sw_cpl_head != cfg.txc_tail) begin
+          automatic longint unsigned addr = CPL_REGION + 40'hF00 + 32 * sw_cpl_head;
+          automatic tx_cpl_t got = {mem[(addr>>4)+1], mem[addr>>4]};
+          if (cpl_expected.size() == 0) begin
+            fail($sformatf("completion record with nothing expected"));
+          end else begin
+            automatic tx_cpl_t want = cpl_expected.pop_front();
+            if (got != want) fail($sformatf("completion %0d differs", cpl_checked));
+          end
+          cpl_checked++;
+          sw_cpl_head = (sw_cpl_head + 1) % cpl_size_cfg;
+        end
+        cfg.txc_head <= RING_IDX_W'(sw_cpl_head);
+        cpl_head_wait = cpl_head_delay;
+      end
+    end
+  end
+
+  // Every tail move comes with one event
+  logic [RING_IDX_W-1:0] prev_tail;
+  logic                  prev_clear;
+  always @(posedge clk) begin
+    prev_tail  <= cfg.txc_tail;
+    prev_clear <= cfg.tx_clear;
+    if (rst_n && !prev_clear && ((prev_tail != cfg.txc_tail) != cfg.ev_tx_cpl)) begin
+      fail($sformatf("txc_tail moved without ev_tx_cpl or the reverse"));
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Transmit enable and per-ring enable
+  // ------------------------------------------------------------------
+  int unsigned enable_wait;
+  int unsigned disabled_cycles;
+  logic [NUM_CLASSES-1:0] rings_off;
+  logic [NUM_CLASSES-1:0] rings_on_before[3];
+  logic ar_valid_before;
+  logic ar_ready_before;
+  logic ar_new;
+
+  // A request is new when the previous one was taken or none was shown
+  assign ar_new = axi.ar_valid && (!ar_valid_before || ar_ready_before);
+
+  always @(posedge clk) begin
+    ar_valid_before <= axi.ar_valid;
+    ar_ready_before <= axi.ar_ready;
+    rings_on_before[0] <= cfg.txr_enable;
+    rings_on_before[1] <= rings_on_before[0];
+    rings_on_before[2] <= rings_on_before[1];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enable_wait = 0;
+      disabled_cycles = 0;
+      rings_off = '0;
+    end else if (enable_toggle && !producer_done) begin
+      // Check that nothing is read while transmit is disabled
+      if (!cfg.tx_enable) disabled_cycles++;
+      else disabled_cycles = 0;
+      if ((disabled_cycles > 2) && ar_new) begin
+        fail($sformatf("read issued %0d cycles into tx_enable low", disabled_cycles));
+      end
+      if (enable_wait != 0) begin
+        enable_wait--;
+      end else begin
+        enable_wait = rand_range(200, 1500);
+        cfg.tx_enable <= !cfg.tx_enable;
+        rings_off = chance(50) ? NUM_CLASSES'($urandom) : '0;
+        cfg.txr_enable <= ring_mask & ~rings_off;
+      end
+    end else if (enable_toggle && producer_done) begin
+      cfg.tx_enable  <= 1'b1;
+      cfg.txr_enable <= ring_mask;
+    end
+  end
+
+  // Check that a disabled ring is not prefetched
+  always @(posedge clk) begin
+    if (rst_n && enable_toggle && ar_new) begin
+      for (int r = 0; r < NUM_CLASSES; r++) begin
+        if ((axi.ar_addr >= ring_base(
+                r
+            )) && (axi.ar_addr < ring_base(
+                r
+            ) + 64 * ring_size_cfg) && !cfg.txr_enable[r] && !rings_on_before[0][r] &&
+                !rings_on_before[1][r] && !rings_on_before[2][r]) begin
+          fail($sformatf("ring %0d prefetched while disabled", r));
+        end
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Soft reset under traffic
+  // ------------------------------------------------------------------
+  task automatic soft_reset();
+    int unsigned waited = 0;
+    $display("[tb_txdma] soft reset at cycle %0d, received %0d", cycle, received);
+    producer_pause = 1'b1;
+    cpl_enable = 1'b0;
+    cpl_reader_hold = 1'b1;
+    @(posedge clk);
+    cfg.tx_stop <= 1'b1;
+    @(posedge clk);
+    @(posedge clk);
+    while (!cfg.txdma_idle) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 100000) $fatal(1, "txdma_idle never came");
+    end
+    if (axi.ar_valid || axi.aw_valid) fail($sformatf("AXI request while stopped and idle"));
+    cfg.tx_clear <= 1'b1;
+    @(posedge clk);
+    cfg.tx_clear <= 1'b0;
+    // Restart the software rings
+    for (int r = 0; r < NUM_CLASSES; r++) begin
+      sw_tail[r] = 0;
+      cfg.txr_tail[r] = '0;
+    end
+    sw_cpl_head = 0;
+    cfg.txc_head <= '0;
+    @(posedge clk);
+    if (cfg.txc_tail != 0) fail($sformatf("txc_tail not cleared"));
+    for (int r = 0; r < NUM_CLASSES; r++) begin
+      if (cfg.txr_head[r] != 0) fail($sformatf("txr_head[%0d] not cleared", r));
+    end
+    cfg.tx_stop <= 1'b0;
+    cpl_reader_hold = 1'b0;
+    cpl_enable = 1'b1;
+    producer_pause = 1'b0;
+    last_progress = cycle;
+  endtask
+
+  // ------------------------------------------------------------------
+  // Main sequence
+  // ------------------------------------------------------------------
+  initial begin
+    static int unsigned resets_done = 0;
+    cycle = 0;
+    last_progress = 0;
+    posted = 0;
+    received = 0;
+    received_ok = 0;
+    producer_pause = 1'b0;
+    producer_done = 1'b0;
+    cpl_enable = 1'b0;
+    cpl_reader_hold = 1'b0;
+    rst_n = 1'b0;
+    cfg.tx_enable = 1'b0;
+    cfg.tx_stop = 1'b0;
+    cfg.tx_clear = 1'b0;
+    cfg.txr_enable = '0;
+    for (int r = 0; r < NUM_CLASSES; r++) begin
+      cfg.txr_base[r] = ring_base(r);
+      cfg.txr_size[r] = RING_IDX_W'(ring_size_cfg);
+      cfg.txr_tail[r] = '0;
+      sw_tail[r] = 0;
+      arena_ptr[r] = 0;
+    end
+    cfg.txc_base = CPL_REGION + 40'hF00;
+    cfg.txc_size = RING_IDX_W'(cpl_size_cfg);
+    cfg.txc_head = '0;
+    cfg.txc_coalesce = 16'(coalesce_cfg);
+    repeat (10) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    // Program and start in the first cycle after reset
+    cfg.tx_enable  <= 1'b1;
+    cfg.txr_enable <= ring_mask;
+    cpl_enable = 1'b1;
+
+    fork
+      begin
+        while (posted < frame_total) begin
+          int unsigned ring;
+          if (producer_pause) begin
+            @(posedge clk);
+            continue;
+          end
+          do ring = $urandom % NUM_CLASSES; while (!ring_mask[ring]);
+          post_frame(ring);
+          if (!measure && chance(30)) @(posedge clk);
+          if ((soft_resets != 0) && (resets_done < soft_resets)
+              && (posted == (resets_done + 1) * frame_total / (soft_resets + 1))) begin
+            resets_done++;
+            soft_reset();
+          end
+        end
+        producer_done = 1'b1;
+      end
+    join_none
+
+    // Wait for every frame
+    wait (producer_done);
+    while (1) begin
+      automatic int unsigned left = 0;
+      for (int r = 0; r < NUM_CLASSES; r++) left += pending[r].size();
+      if (left == 0) break;
+      @(posedge clk);
+    end
+    cpl_enable = 1'b0;
+    repeat (20) @(posedge clk);
+    while (tx_cpl.valid || (cpl_expected.size() != 0)) @(posedge clk);
+    repeat (2000) @(posedge clk);
+    if (!cfg.txdma_idle) fail($sformatf("DMA not idle at the end"));
+
+    report();
+    if (errors == 0) begin
+      $display("TEST PASSED %s", test_name);
+    end else begin
+      $display("[tb_txdma] %0d failures", errors);
+    end
+    $finish;
+  end
+
+  task automatic report();
+    real seconds = real'(last_fr_cycle - first_fr_cycle) * 2.56e-9;
+    real frame_rate = (seconds > 0.0) ? real'(received) / seconds : 0.0;
+    real read_rate = (seconds > 0.0) ? real'(ar_count) / seconds : 0.0;
+    real line_rate = (seconds > 0.0) ? real'(wire_bytes) * 8.0 / seconds : 0.0;
+    $display("[tb_txdma] frames %0d (ok %0d), reads %0d, completion bursts %0d, records %0d",
+             received, received_ok, ar_count, aw_count, cpl_checked);
+    $display("[tb_txdma] ring-full events %0d, bus-error events %0d (failed bursts %0d)",
+             ring_full_events, bus_error_events, error_bursts);
+    // A read error and a write error in one cycle share one pulse
+    if ((b_err_pct == 0) ? (bus_error_events != error_bursts)
+        : ((bus_error_events > error_bursts) || ((bus_error_events == 0) != (error_bursts == 0)))) begin
+      fail("bus-error events do not match failed bursts");
+    end
+    if ((test_name == "cpl_full") && (ring_full_events == 0))
+      fail($sformatf("completion ring never filled"));
+    if (test_name == "malformed") begin
+      for (int k = 1; k <= 9; k++) begin
+        if (bad_kind_seen[k] == 0) fail($sformatf("malformed kind %0d never posted", k));
+      end
+    end
+    if (measure) begin
+      $display("[tb_txdma] sustained %0.2f M frames/s, %0.2f M reads/s, %0.2f Gb/s of wire time",
+               frame_rate / 1.0e6, read_rate / 1.0e6, line_rate / 1.0e9);
+      if (line_rate < 25.0e9) begin
+        fail($sformatf(
+             "below 25 Gb/s line rate with MACsec overhead (%0.2f Gb/s)", line_rate / 1.0e9));
+      end
+    end
+  endtask
+
+endmodule

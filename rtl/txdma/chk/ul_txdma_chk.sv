@@ -1,0 +1,253 @@
+// TX DMA assertions
+
+module ul_txdma_chk
+  import ul_pkg::*;
+  import ul_txdma_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic tx_clear,
+    input logic tx_stop,
+    input logic txdma_idle,
+
+    // AXI
+    input logic                  ar_valid,
+    input logic [  DMA_ID_W-1:0] ar_id,
+    input logic [AXI_ADDR_W-1:0] ar_addr,
+    input logic [ AXI_LEN_W-1:0] ar_len,
+    input logic                  ar_ready,
+    input logic                  r_valid,
+    input logic [  DMA_ID_W-1:0] r_id,
+    input logic                  r_last,
+    input logic                  r_ready,
+    input logic                  aw_valid,
+    input logic [  DMA_ID_W-1:0] aw_id,
+    input logic [AXI_ADDR_W-1:0] aw_addr,
+    input logic [ AXI_LEN_W-1:0] aw_len,
+    input logic                  aw_ready,
+    input logic                  w_valid,
+    input logic [AXI_DATA_W-1:0] w_data,
+    input logic                  w_last,
+    input logic                  w_ready,
+    input logic                  b_valid,
+    input logic [  DMA_ID_W-1:0] b_id,
+    input logic                  b_ready,
+
+    // Page store
+    input logic                         rsv_valid,
+    input logic      [     CLASS_W-1:0] rsv_class,
+    input logic      [PAGE_COUNT_W-1:0] rsv_pages,
+    input logic                         rsv_ready,
+    input logic                         wr_valid,
+    input logic      [     CLASS_W-1:0] wr_class,
+    input logic      [      LINE_W-1:0] wr_data,
+    input logic                         wr_ready,
+    input logic                         fr_valid,
+    input logic      [     CLASS_W-1:0] fr_class,
+    input tx_frame_t                    fr,
+    input logic                         fr_ready,
+
+    // Staging
+    input logic                    stage_wr_en,
+    input logic [STAGE_ADDR_W-1:0] stage_wr_addr,
+    input logic                    stage_rd_en,
+    input logic [STAGE_ADDR_W-1:0] stage_rd_addr,
+
+    // FIFOs fed by credit
+    input logic inline_push,
+    input logic inline_in_ready,
+    input logic cmd_push,
+    input logic cmd_in_ready,
+    input logic chunk_push,
+    input logic chunk_in_ready
+);
+
+  localparam int unsigned READ_IDS = 16;
+  localparam int unsigned WRITE_IDS = 32;
+  localparam int unsigned RSV_COUNT_W = 8;
+
+  logic [   READ_IDS-1:0] read_busy;
+  logic [  WRITE_IDS-1:0] write_busy;
+  logic [STAGE_DEPTH-1:0] stage_full;
+  logic [RSV_COUNT_W-1:0] rsv_open;
+  logic                   frame_has_lines;
+  logic                   rsv_take;
+  logic                   frame_close;
+
+  // Cover the clear cycle and the one after it, because an attempt started in the clear cycle is
+  // checked against state that the clear has already emptied
+  logic                   clear_seen;
+  logic                   cleared;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear_seen <= 1'b0;
+    end else begin
+      clear_seen <= tx_clear;
+    end
+  end
+
+  assign cleared = tx_clear || clear_seen;
+
+  // Track outstanding IDs, staging slots and reservations
+  assign rsv_take = rsv_valid && rsv_ready;
+  assign frame_close = fr_valid && fr_ready && (frame_has_lines || (wr_valid && wr_ready));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || tx_clear) begin
+      read_busy <= '0;
+      write_busy <= '0;
+      stage_full <= '0;
+      rsv_open <= '0;
+      frame_has_lines <= 1'b0;
+    end else begin
+      if (r_valid && r_ready && r_last) begin
+        read_busy[r_id[3:0]] <= 1'b0;
+      end
+      if (ar_valid && ar_ready) begin
+        read_busy[ar_id[3:0]] <= 1'b1;
+      end
+      if (b_valid && b_ready) begin
+        write_busy[b_id] <= 1'b0;
+      end
+      if (aw_valid && aw_ready) begin
+        write_busy[aw_id] <= 1'b1;
+      end
+      if (stage_rd_en) begin
+        stage_full[stage_rd_addr] <= 1'b0;
+      end
+      if (stage_wr_en) begin
+        stage_full[stage_wr_addr] <= 1'b1;
+      end
+      if (rsv_take && !frame_close) begin
+        rsv_open <= rsv_open + 1'b1;
+      end else if (!rsv_take && frame_close) begin
+        rsv_open <= rsv_open - 1'b1;
+      end
+      if (wr_valid && wr_ready) begin
+        frame_has_lines <= 1'b1;
+      end
+      if (fr_valid && fr_ready) begin
+        frame_has_lines <= 1'b0;
+      end
+    end
+  end
+
+  // Handshake stability
+  ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || cleared)
+    ar_valid && !ar_ready |=> ar_valid && $stable(
+      {ar_id, ar_addr, ar_len}
+  ));
+  aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || cleared)
+    aw_valid && !aw_ready |=> aw_valid && $stable(
+      {aw_id, aw_addr, aw_len}
+  ));
+  w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || cleared)
+    w_valid && !w_ready |=> w_valid && $stable(
+      {w_data, w_last}
+  ));
+  rsv_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || cleared)
+    rsv_valid && !rsv_ready |=> rsv_valid && $stable(
+      {rsv_class, rsv_pages}
+  ));
+  wr_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || cleared)
+    wr_valid && !wr_ready |=> wr_valid && $stable(
+      {wr_class, wr_data}
+  ));
+  fr_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || cleared)
+    fr_valid && !fr_ready |=> fr_valid && $stable(
+      {fr_class, fr}
+  ));
+
+  // Responses are always taken
+  r_always_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) r_ready);
+  b_always_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) b_ready);
+
+  // Bursts stay inside 4 KB and 16 beats
+  ar_in_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ar_valid |-> (ar_len < AXI_LEN_W'(AXI_MAX_BEATS))
+                 && ({1'b0, ar_addr[11:0]} + 13'({ar_len[3:0] + 5'd1, 4'b0000}) <= 13'd4096));
+  aw_in_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    aw_valid |-> (aw_len < AXI_LEN_W'(AXI_MAX_BEATS))
+                 && ({1'b0, aw_addr[11:0]} + 13'({aw_len[3:0] + 5'd1, 4'b0000}) <= 13'd4096));
+  ar_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_valid |-> (ar_addr[3:0] == '0));
+
+  // ID ranges and reuse
+  ar_id_range :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_valid |-> (ar_id < DMA_ID_W'(READ_IDS)));
+  aw_id_range :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_valid |-> (aw_id >= DMA_ID_W'(READ_IDS)));
+  r_id_range :
+  assert property (@(posedge clk) disable iff (!rst_n) r_valid |-> (r_id < DMA_ID_W'(READ_IDS)));
+  ar_id_free :
+  assert property (@(posedge clk) disable iff (!rst_n || cleared)
+    ar_valid && ar_ready |-> !read_busy[ar_id[3:0]]);
+  aw_id_free :
+  assert property (@(posedge clk) disable iff (!rst_n || cleared)
+    aw_valid && aw_ready |-> !write_busy[aw_id]);
+  r_id_known :
+  assert property (@(posedge clk) disable iff (!rst_n || cleared) r_valid |-> read_busy[r_id[3:0]]);
+  b_id_known :
+  assert property (@(posedge clk) disable iff (!rst_n || cleared) b_valid |-> write_busy[b_id]);
+
+  // Nothing new while stopped
+  ar_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n || cleared) ar_valid && (!$past(
+      ar_valid
+  ) || $past(
+      ar_ready
+  )) |-> !$past(
+      tx_stop
+  ));
+  aw_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n || cleared) aw_valid && (!$past(
+      aw_valid
+  ) || $past(
+      aw_ready
+  )) |-> !$past(
+      tx_stop
+  ));
+  idle_means_drained :
+  assert property (@(posedge clk) disable iff (!rst_n || cleared) tx_stop && $past(
+      tx_stop
+  ) &&
+      txdma_idle |-> (read_busy == '0) && (write_busy == '0) && !ar_valid && !aw_valid && !w_valid);
+
+  // Staging slots are written once and drained once
+  stage_no_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n || cleared)
+    stage_wr_en |-> !stage_full[stage_wr_addr]);
+  stage_read_written :
+  assert property (@(posedge clk) disable iff (!rst_n || cleared)
+    stage_rd_en |-> stage_full[stage_rd_addr]);
+
+  // Lines only under a reservation
+  line_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n || cleared) wr_valid |-> (rsv_open != '0));
+  rsv_pages_range :
+  assert property (@(posedge clk) disable iff (!rst_n || cleared)
+    rsv_valid |-> (rsv_pages != '0) && (rsv_pages <= PAGE_COUNT_W'(FRAME_PAGES_MAX)));
+  error_record_empty :
+  assert property (@(posedge clk) disable iff (!rst_n || cleared)
+    fr_valid |-> (fr.status == TX_ST_OK) || (fr.frame_len == '0));
+
+  // Credit keeps these FIFOs from overflowing
+  inline_room :
+  assert property (@(posedge clk) disable iff (!rst_n || cleared) inline_push |-> inline_in_ready);
+  cmd_room :
+  assert property (@(posedge clk) disable iff (!rst_n || cleared) cmd_push |-> cmd_in_ready);
+  chunk_room :
+  assert property (@(posedge clk) disable iff (!rst_n || cleared) chunk_push |-> chunk_in_ready);
+
+endmodule

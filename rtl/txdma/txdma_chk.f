@@ -1,0 +1,2 @@
+rtl/txdma/chk/ul_txdma_chk.sv
+rtl/txdma/chk/ul_txdma_bind.sv

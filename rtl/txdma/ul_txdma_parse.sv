@@ -1,0 +1,264 @@
+// TX descriptor parser
+
+module ul_txdma_parse
+  import ul_pkg::*;
+  import ul_txdma_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+
+    // Ring entries
+    input  logic [NUM_CLASSES-1:0] entry_ready,
+    input  logic [ PF_BLOCK_W-1:0] entry_block[NUM_CLASSES],
+    input  logic [ PF_ENTRY_W-1:0] entry_slot [NUM_CLASSES],
+    input  logic [NUM_CLASSES-1:0] entry_error,
+    input  logic [ RING_IDX_W-1:0] ring_head  [NUM_CLASSES],
+    output logic                   pop_valid,
+    output logic [    CLASS_W-1:0] pop_ring,
+
+    // Prefetch store read port
+    output logic                  pf_rd_en,
+    output logic [ PF_ADDR_W-1:0] pf_rd_addr,
+    input  logic [AXI_DATA_W-1:0] pf_rd_data,
+
+    // Inline frame data
+    output logic                                   inline_valid,
+    output logic [                 AXI_DATA_W-1:0] inline_data,
+    input  logic [$clog2(INLINE_FIFO_DEPTH+1)-1:0] inline_level,
+
+    // Frame command credit
+    input logic [$clog2(CMD_FIFO_DEPTH+1)-1:0] cmd_level,
+    input logic                                cmd_push,
+
+    // Whole descriptor, once its entries are consumed
+    output logic                      desc_valid,
+    output tx_desc_t                  desc,
+    output logic     [   CLASS_W-1:0] desc_ring,
+    output logic     [RING_IDX_W-1:0] desc_index,
+    output logic                      desc_error,
+    output logic                      data_error
+);
+
+  typedef enum logic [1:0] {
+    ST_SELECT = 2'd0,
+    ST_DESC   = 2'd1,
+    ST_DECIDE = 2'd2,
+    ST_DATA   = 2'd3
+  } parse_state_e;
+
+  typedef enum logic [1:0] {
+    RD_NONE = 2'd0,
+    RD_DESC = 2'd1,
+    RD_DATA = 2'd2
+  } read_kind_e;
+
+  localparam int unsigned INLINE_BEATS_W = 4;
+  localparam int unsigned FLIGHT_W = 3;
+  localparam int unsigned DESC_BEATS = BEATS_PER_ENTRY;
+
+  parse_state_e                             state;
+  read_kind_e                               read_kind;
+  logic         [      BEAT_IN_ENTRY_W-1:0] read_beat;
+  logic         [              CLASS_W-1:0] cur_ring;
+  logic         [      BEAT_IN_ENTRY_W-1:0] beat;
+  logic         [       INLINE_BEATS_W-1:0] beats_left;
+  logic         [AXI_DATA_W*DESC_BEATS-1:0] desc_bits;
+  logic                                     cur_desc_error;
+  logic                                     cur_data_error;
+  logic         [           RING_IDX_W-1:0] cur_index;
+  logic         [             FLIGHT_W-1:0] frames_in_flight;
+  logic                                     finish;
+  logic                                     finish_now;
+  logic         [              CLASS_W-1:0] out_ring;
+  logic         [           RING_IDX_W-1:0] out_index;
+  logic                                     out_desc_error;
+  logic                                     out_data_error;
+
+  // Choice of the next ring
+  logic                                     select_found;
+  logic         [              CLASS_W-1:0] select_ring;
+  logic                                     start_ok;
+  logic                                     try_select;
+  logic                                     start;
+  logic                                     inline_ok;
+  logic                                     data_issue;
+  logic                                     data_last;
+
+  // Inline length from descriptor beat 2
+  logic         [                     15:0] beat2_frame_len;
+  logic         [                      7:0] beat2_num_buffers;
+  logic         [                      7:0] beat2_flags;
+  logic         [         INLINE_BYTES_W:0] beat2_inline_bytes;
+  logic         [       INLINE_BEATS_W-1:0] beat2_inline_beats;
+
+  always_comb begin
+    select_found = 1'b0;
+    select_ring  = '0;
+    for (int r = 0; r < NUM_CLASSES; r++) begin
+      if (entry_ready[r]) begin
+        select_found = 1'b1;
+        select_ring  = CLASS_W'(r);
+      end
+    end
+  end
+
+  assign start_ok = (32'(cmd_level) + 32'(frames_in_flight)) < CMD_FIFO_DEPTH;
+  assign try_select = (state == ST_SELECT) || ((state == ST_DECIDE) && (beats_left == '0));
+  assign start = try_select && start_ok && select_found;
+
+  assign inline_ok = (32'(inline_level) + 32'(read_kind == RD_DATA)) < INLINE_FIFO_DEPTH;
+  assign data_issue = ((state == ST_DATA) || ((state == ST_DECIDE) && (beats_left != '0)))
+                    && entry_ready[cur_ring] && inline_ok;
+  assign data_last = (beats_left == INLINE_BEATS_W'(1));
+
+  // Drive the store read and the entry pop
+  always_comb begin
+    pf_rd_en   = 1'b0;
+    pf_rd_addr = '0;
+    pop_valid  = 1'b0;
+    pop_ring   = cur_ring;
+    if (start) begin
+      pf_rd_en   = 1'b1;
+      pf_rd_addr = {entry_block[select_ring], entry_slot[select_ring], 2'd0};
+    end else if (state == ST_DESC) begin
+      pf_rd_en   = 1'b1;
+      pf_rd_addr = {entry_block[cur_ring], entry_slot[cur_ring], beat};
+      pop_valid  = (beat == BEAT_IN_ENTRY_W'(DESC_BEATS - 1));
+    end else if (data_issue) begin
+      pf_rd_en   = 1'b1;
+      pf_rd_addr = {entry_block[cur_ring], entry_slot[cur_ring], beat};
+      pop_valid  = (beat == BEAT_IN_ENTRY_W'(DESC_BEATS - 1)) || data_last;
+    end
+  end
+
+  assign finish_now = ((state == ST_DECIDE) && (beats_left == '0)) || (data_issue && data_last);
+
+  // Sequence descriptor and inline beats
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      state <= ST_SELECT;
+      cur_ring <= '0;
+      cur_index <= '0;
+      beat <= '0;
+      cur_desc_error <= 1'b0;
+      cur_data_error <= 1'b0;
+    end else begin
+      case (state)
+        ST_DESC: begin
+          beat <= beat + 1'b1;
+          if (beat == BEAT_IN_ENTRY_W'(DESC_BEATS - 1)) begin
+            state <= ST_DECIDE;
+          end
+        end
+        ST_DECIDE, ST_DATA: begin
+          if (finish_now) begin
+            state <= ST_SELECT;
+          end else begin
+            state <= ST_DATA;
+          end
+          if (data_issue) begin
+            beat <= beat + 1'b1;
+            cur_data_error <= cur_data_error || entry_error[cur_ring];
+          end
+        end
+        default: begin
+        end
+      endcase
+      if (start) begin
+        state <= ST_DESC;
+        cur_ring <= select_ring;
+        cur_index <= ring_head[select_ring];
+        cur_desc_error <= entry_error[select_ring];
+        cur_data_error <= 1'b0;
+        beat <= BEAT_IN_ENTRY_W'(1);
+      end
+    end
+  end
+
+  // Latch the finished frame
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      finish <= 1'b0;
+      out_ring <= '0;
+      out_index <= '0;
+      out_desc_error <= 1'b0;
+      out_data_error <= 1'b0;
+    end else begin
+      finish <= finish_now;
+      if (finish_now) begin
+        out_ring <= cur_ring;
+        out_index <= cur_index;
+        out_desc_error <= cur_desc_error;
+        out_data_error <= cur_data_error || (data_issue && entry_error[cur_ring]);
+      end
+    end
+  end
+
+  // Decode the inline extent from beat 2
+  always_comb begin
+    beat2_frame_len = pf_rd_data[79:64];
+    beat2_num_buffers = pf_rd_data[87:80];
+    beat2_flags = pf_rd_data[95:88];
+    beat2_inline_bytes = (beat2_frame_len > 16'(INLINE_MAX))
+                       ? (INLINE_BYTES_W + 1)'(INLINE_MAX)
+                       : (INLINE_BYTES_W + 1)'(beat2_frame_len);
+    beat2_inline_beats = INLINE_BEATS_W'((beat2_inline_bytes + 9'd15) >> 4);
+  end
+
+  // Collect returned beats
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      read_kind  <= RD_NONE;
+      read_beat  <= '0;
+      beats_left <= '0;
+    end else begin
+      read_kind <= RD_NONE;
+      if (start || (state == ST_DESC)) begin
+        read_kind <= RD_DESC;
+        read_beat <= start ? '0 : beat;
+      end else if (data_issue) begin
+        read_kind <= RD_DATA;
+      end
+      if ((read_kind == RD_DESC) && (read_beat == BEAT_IN_ENTRY_W'(2))) begin
+        if (beat2_flags[TXD_FLAG_INLINE] && (beat2_num_buffers == '0) && !cur_desc_error) begin
+          beats_left <= beat2_inline_beats;
+        end else begin
+          beats_left <= '0;
+        end
+      end else if (data_issue) begin
+        beats_left <= beats_left - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_kind == RD_DESC) begin
+      desc_bits[AXI_DATA_W*read_beat+:AXI_DATA_W] <= pf_rd_data;
+    end
+  end
+
+  assign inline_valid = (read_kind == RD_DATA);
+  assign inline_data = pf_rd_data;
+
+  // Hand the descriptor on
+  assign desc_valid = finish;
+  assign desc = tx_desc_t'(desc_bits);
+  assign desc_ring = out_ring;
+  assign desc_index = out_index;
+  assign desc_error = out_desc_error;
+  assign data_error = out_data_error;
+
+  // Count frames not yet in the command FIFO
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      frames_in_flight <= '0;
+    end else if (start && !cmd_push) begin
+      frames_in_flight <= frames_in_flight + 1'b1;
+    end else if (!start && cmd_push) begin
+      frames_in_flight <= frames_in_flight - 1'b1;
+    end
+  end
+
+
+endmodule

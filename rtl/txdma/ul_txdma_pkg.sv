@@ -1,0 +1,112 @@
+// TX DMA internal definitions
+
+package ul_txdma_pkg;
+  import ul_pkg::*;
+
+  // Bytes in one AXI beat and in one ring entry
+  localparam int unsigned BEAT_BYTES = AXI_DATA_W / 8;
+  localparam int unsigned BEATS_PER_ENTRY = TX_DESC_BYTES / BEAT_BYTES;
+  localparam int unsigned BEAT_IN_ENTRY_W = 2;
+  localparam int unsigned BEAT_OFFSET_W = 4;
+  localparam int unsigned BEAT_COUNT_W = 5;
+
+  // Descriptor prefetch store, blocks of four entries
+  localparam int unsigned PF_BLOCKS = 32;
+  localparam int unsigned PF_BLOCK_W = 5;
+  localparam int unsigned PF_BLOCK_ENTRIES = 4;
+  localparam int unsigned PF_ENTRY_W = 2;
+  localparam int unsigned PF_ENTRY_COUNT_W = 3;
+  localparam int unsigned PF_DEPTH = PF_BLOCKS * PF_BLOCK_ENTRIES * BEATS_PER_ENTRY;
+  localparam int unsigned PF_ADDR_W = $clog2(PF_DEPTH);
+  localparam int unsigned RING_QUEUE_DEPTH = 16;
+  localparam int unsigned RING_QUEUE_W = 4;
+
+  // Read staging, 8 KB circular
+  localparam int unsigned STAGE_DEPTH = 512;
+  localparam int unsigned STAGE_ADDR_W = 9;
+  localparam int unsigned STAGE_LEVEL_W = 10;
+
+  // Read order queue between issue and drain
+  localparam int unsigned ORDER_DEPTH = 32;
+  localparam int unsigned ORDER_W = 5;
+
+  // Read IDs, prefetch and data share 0..15
+  localparam int unsigned READ_ID_W = 4;
+
+  // Completion write IDs 16..31, bursts of up to eight records
+  localparam int unsigned WRITE_ID_W = 4;
+  localparam int unsigned CPL_BURST_MAX = 8;
+  localparam int unsigned CPL_BEATS = TX_CPL_BYTES / BEAT_BYTES;
+  localparam int unsigned CPL_FIFO_DEPTH = 16;
+
+  // Frame commands and queues
+  localparam int unsigned MAX_BUFFERS = 4;
+  localparam int unsigned BUF_INDEX_W = 2;
+  localparam int unsigned INLINE_BYTES_W = 8;
+  localparam int unsigned INLINE_FIFO_DEPTH = 32;
+  localparam int unsigned CMD_FIFO_DEPTH = 4;
+  localparam int unsigned INFO_FIFO_DEPTH = 16;
+  localparam int unsigned PAGE_COUNT_W = 4;
+  localparam int unsigned CHUNK_BYTES_W = 5;
+
+  // Launch time check and conversion
+  localparam logic [31:0] NS_PER_SEC = 32'd1_000_000_000;
+  localparam int unsigned SEC_PART_W = 11;
+
+  typedef enum logic [1:0] {
+    KIND_GATHER = 2'd0,
+    KIND_INLINE = 2'd1,
+    KIND_RECORD = 2'd2
+  } frame_kind_e;
+
+  typedef enum logic [1:0] {
+    ORDER_READ   = 2'd0,
+    ORDER_INLINE = 2'd1,
+    ORDER_RECORD = 2'd2
+  } order_kind_e;
+
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [15:0]           len;
+  } tx_buf_t;
+
+  // Decoded descriptor, one per frame
+  typedef struct packed {
+    frame_kind_e               kind;
+    logic [CLASS_W-1:0]        ring;
+    tx_frame_t                 frame;
+    logic [INLINE_BYTES_W-1:0] inline_bytes;
+    logic [BUF_INDEX_W:0]      num_buffers;
+    tx_buf_t [MAX_BUFFERS-1:0] buffers;
+  } frame_cmd_t;
+
+  // Frame record waiting for its last line
+  typedef struct packed {
+    logic [CLASS_W-1:0] ring;
+    tx_frame_t          frame;
+  } frame_info_t;
+
+  // Read or data-free step of the ordered frame stream
+  typedef struct packed {
+    order_kind_e               kind;
+    logic [BEAT_COUNT_W-1:0]   beats;
+    logic [STAGE_ADDR_W-1:0]   stage_base;
+    logic [BEAT_OFFSET_W-1:0]  first_offset;
+    logic [BEAT_OFFSET_W-1:0]  last_byte;
+    logic                      buf_first;
+    logic                      buf_last;
+    logic                      frame_last;
+    logic [INLINE_BYTES_W-1:0] inline_bytes;
+    logic                      discard;
+  } order_t;
+
+  // Right-aligned chunk of frame bytes for the realigner
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0]    data;
+    logic [CHUNK_BYTES_W-1:0] bytes;
+    logic                     frame_last;
+    logic                     discard;
+    logic                     error;
+  } chunk_t;
+
+endpackage

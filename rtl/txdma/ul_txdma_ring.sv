@@ -1,0 +1,277 @@
+// TX ring pointers and descriptor prefetch
+
+module ul_txdma_ring
+  import ul_pkg::*;
+  import ul_txdma_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input logic fetch_enable,
+
+    input  logic [ AXI_ADDR_W-1:0] ring_base  [NUM_CLASSES],
+    input  logic [ RING_IDX_W-1:0] ring_size  [NUM_CLASSES],
+    input  logic [ RING_IDX_W-1:0] ring_tail  [NUM_CLASSES],
+    input  logic [NUM_CLASSES-1:0] ring_enable,
+    output logic [ RING_IDX_W-1:0] ring_head  [NUM_CLASSES],
+
+    // Prefetch request, accepted when loaded into the AR register
+    output logic                        pf_valid,
+    output logic [      AXI_ADDR_W-1:0] pf_addr,
+    output logic [PF_ENTRY_COUNT_W-1:0] pf_entries,
+    output logic [      PF_BLOCK_W-1:0] pf_block,
+    input  logic                        pf_accept,
+
+    // Prefetch burst complete
+    input logic                  fill_valid,
+    input logic [PF_BLOCK_W-1:0] fill_block,
+    input logic                  fail_valid,
+    input logic [PF_BLOCK_W-1:0] fail_block,
+    input logic [PF_ENTRY_W-1:0] fail_slot,
+
+    // Next unconsumed entry of each ring
+    output logic [NUM_CLASSES-1:0] entry_ready,
+    output logic [ PF_BLOCK_W-1:0] entry_block[NUM_CLASSES],
+    output logic [ PF_ENTRY_W-1:0] entry_slot [NUM_CLASSES],
+    output logic [NUM_CLASSES-1:0] entry_error,
+    input  logic                   pop_valid,
+    input  logic [    CLASS_W-1:0] pop_ring
+);
+
+  localparam int unsigned BLOCK_COUNT_W = PF_BLOCK_W + 1;
+  localparam int unsigned QUEUE_COUNT_W = RING_QUEUE_W + 1;
+  localparam int unsigned ENTRY_ADDR_SHIFT = 6;
+  localparam int unsigned PAGE_ENTRIES_W = 6;
+
+  // Ring state
+  logic [      RING_IDX_W-1:0] fetch_index      [NUM_CLASSES];
+  logic [      RING_IDX_W-1:0] head_index       [NUM_CLASSES];
+  logic [      PF_ENTRY_W-1:0] head_slot        [NUM_CLASSES];
+  logic [      PF_BLOCK_W-1:0] queue            [NUM_CLASSES] [RING_QUEUE_DEPTH];
+  logic [    RING_QUEUE_W-1:0] queue_wr         [NUM_CLASSES];
+  logic [    RING_QUEUE_W-1:0] queue_rd         [NUM_CLASSES];
+  logic [   QUEUE_COUNT_W-1:0] queue_count      [NUM_CLASSES];
+
+  // Block state
+  logic [       PF_BLOCKS-1:0] block_free;
+  logic [   BLOCK_COUNT_W-1:0] free_count;
+  logic [       PF_BLOCKS-1:0] block_filled;
+  logic [PF_BLOCK_ENTRIES-1:0] entry_failed     [  PF_BLOCKS];
+  logic [PF_ENTRY_COUNT_W-1:0] block_entries    [  PF_BLOCKS];
+
+  // Registered candidates
+  logic [     NUM_CLASSES-1:0] cand_work;
+  logic [      AXI_ADDR_W-1:0] cand_addr        [NUM_CLASSES];
+  logic [PF_ENTRY_COUNT_W-1:0] cand_entries     [NUM_CLASSES];
+  logic [     NUM_CLASSES-1:0] just_issued;
+
+  // Selection
+  logic [     NUM_CLASSES-1:0] ring_empty;
+  logic [     NUM_CLASSES-1:0] eligible;
+  logic [     NUM_CLASSES-1:0] eligible_starved;
+  logic [   BLOCK_COUNT_W-1:0] empty_rings;
+  logic                        shared_ok;
+  logic                        select_found;
+  logic [         CLASS_W-1:0] select_ring;
+  logic [      PF_BLOCK_W-1:0] alloc_block;
+  logic                        alloc_found;
+  logic                        issue;
+  logic [      PF_BLOCK_W-1:0] pop_block;
+  logic                        pop_last;
+
+  // Compute each ring's next prefetch
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      cand_work <= '0;
+      for (int r = 0; r < NUM_CLASSES; r++) begin
+        cand_addr[r]    <= '0;
+        cand_entries[r] <= '0;
+      end
+    end else begin
+      for (int r = 0; r < NUM_CLASSES; r++) begin
+        logic [      RING_IDX_W-1:0] posted;
+        logic [      RING_IDX_W-1:0] to_end;
+        logic [    PAGE_ENTRIES_W:0] to_page;
+        logic [  PAGE_ENTRIES_W-1:0] page_entry;
+        logic [PF_ENTRY_COUNT_W-1:0] count;
+
+        posted = (ring_tail[r] >= fetch_index[r])
+               ? ring_tail[r] - fetch_index[r]
+               : ring_size[r] - fetch_index[r] + ring_tail[r];
+        to_end = ring_size[r] - fetch_index[r];
+        page_entry = ring_base[r][ENTRY_ADDR_SHIFT+:PAGE_ENTRIES_W]
+                   + fetch_index[r][PAGE_ENTRIES_W-1:0];
+        to_page = (PAGE_ENTRIES_W + 1)'(1 << PAGE_ENTRIES_W) - {1'b0, page_entry};
+
+        count = PF_ENTRY_COUNT_W'(PF_BLOCK_ENTRIES);
+        if (posted < RING_IDX_W'(count)) begin
+          count = PF_ENTRY_COUNT_W'(posted);
+        end
+        if (to_end < RING_IDX_W'(count)) begin
+          count = PF_ENTRY_COUNT_W'(to_end);
+        end
+        if (to_page < (PAGE_ENTRIES_W + 1)'(count)) begin
+          count = PF_ENTRY_COUNT_W'(to_page);
+        end
+
+        cand_work[r] <= ring_enable[r] && (posted != '0) && (fetch_index[r] < ring_size[r])
+                      && (queue_count[r] != QUEUE_COUNT_W'(RING_QUEUE_DEPTH));
+        cand_entries[r] <= count;
+        cand_addr[r] <= ring_base[r]
+                      + {{(AXI_ADDR_W - RING_IDX_W - ENTRY_ADDR_SHIFT){1'b0}},
+                         fetch_index[r], {ENTRY_ADDR_SHIFT{1'b0}}};
+      end
+    end
+  end
+
+  // Keep one block per ring in reserve
+  always_comb begin
+    empty_rings = '0;
+    for (int r = 0; r < NUM_CLASSES; r++) begin
+      ring_empty[r] = (queue_count[r] == '0);
+      empty_rings   = empty_rings + BLOCK_COUNT_W'(ring_empty[r]);
+    end
+    shared_ok = (free_count > empty_rings);
+  end
+
+  // Serve starved rings first, then by class
+  always_comb begin
+    select_found = 1'b0;
+    select_ring  = '0;
+    for (int r = 0; r < NUM_CLASSES; r++) begin
+      eligible[r] = fetch_enable && cand_work[r] && !just_issued[r]
+                  && (queue_count[r] != QUEUE_COUNT_W'(RING_QUEUE_DEPTH))
+                  && (ring_empty[r] || shared_ok);
+      eligible_starved[r] = eligible[r] && ring_empty[r];
+    end
+    for (int r = 0; r < NUM_CLASSES; r++) begin
+      if (eligible[r]) begin
+        select_found = 1'b1;
+        select_ring  = CLASS_W'(r);
+      end
+    end
+    for (int r = 0; r < NUM_CLASSES; r++) begin
+      if (eligible_starved[r]) begin
+        select_ring = CLASS_W'(r);
+      end
+    end
+  end
+
+  // Take the lowest free block
+  always_comb begin
+    alloc_found = 1'b0;
+    alloc_block = '0;
+    for (int b = PF_BLOCKS - 1; b >= 0; b--) begin
+      if (block_free[b]) begin
+        alloc_found = 1'b1;
+        alloc_block = PF_BLOCK_W'(b);
+      end
+    end
+  end
+
+  assign pf_valid   = select_found && alloc_found;
+  assign pf_addr    = cand_addr[select_ring];
+  assign pf_entries = cand_entries[select_ring];
+  assign pf_block   = alloc_block;
+  assign issue      = pf_valid && pf_accept;
+
+  // Entry view for the parser
+  always_comb begin
+    for (int r = 0; r < NUM_CLASSES; r++) begin
+      entry_block[r] = queue[r][queue_rd[r]];
+      entry_slot[r]  = head_slot[r];
+      entry_ready[r] = !ring_empty[r] && block_filled[entry_block[r]];
+      entry_error[r] = entry_failed[entry_block[r]][head_slot[r]];
+      ring_head[r]   = head_index[r];
+    end
+  end
+
+  assign pop_block = entry_block[pop_ring];
+  assign pop_last  = ({1'b0, head_slot[pop_ring]} + 1'b1) == block_entries[pop_block];
+
+  // Advance fetch and consume pointers
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      just_issued <= '0;
+      for (int r = 0; r < NUM_CLASSES; r++) begin
+        fetch_index[r] <= '0;
+        head_index[r]  <= '0;
+        head_slot[r]   <= '0;
+        queue_wr[r]    <= '0;
+        queue_rd[r]    <= '0;
+        queue_count[r] <= '0;
+      end
+    end else begin
+      just_issued <= '0;
+      if (issue) begin
+        just_issued[select_ring] <= 1'b1;
+        fetch_index[select_ring] <=
+          (fetch_index[select_ring] + RING_IDX_W'(pf_entries) == ring_size[select_ring])
+          ? '0 : fetch_index[select_ring] + RING_IDX_W'(pf_entries);
+        queue_wr[select_ring] <= queue_wr[select_ring] + 1'b1;
+      end
+      if (pop_valid) begin
+        head_index[pop_ring] <= (head_index[pop_ring] + 1'b1 == ring_size[pop_ring])
+                              ? '0 : head_index[pop_ring] + 1'b1;
+        head_slot[pop_ring] <= pop_last ? '0 : head_slot[pop_ring] + 1'b1;
+        if (pop_last) begin
+          queue_rd[pop_ring] <= queue_rd[pop_ring] + 1'b1;
+        end
+      end
+      for (int r = 0; r < NUM_CLASSES; r++) begin
+        logic add;
+        logic remove;
+        add = issue && (select_ring == CLASS_W'(r));
+        remove = pop_valid && pop_last && (pop_ring == CLASS_W'(r));
+        if (add && !remove) begin
+          queue_count[r] <= queue_count[r] + 1'b1;
+        end else if (remove && !add) begin
+          queue_count[r] <= queue_count[r] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Record the block in the ring queue
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      queue[select_ring][queue_wr[select_ring]] <= alloc_block;
+      block_entries[alloc_block] <= pf_entries;
+    end
+  end
+
+  // Track free, filled and failed entries
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      block_free   <= '1;
+      free_count   <= BLOCK_COUNT_W'(PF_BLOCKS);
+      block_filled <= '0;
+      for (int b = 0; b < PF_BLOCKS; b++) begin
+        entry_failed[b] <= '0;
+      end
+    end else begin
+      if (issue) begin
+        block_free[alloc_block]   <= 1'b0;
+        block_filled[alloc_block] <= 1'b0;
+        entry_failed[alloc_block] <= '0;
+      end
+      if (fill_valid) begin
+        block_filled[fill_block] <= 1'b1;
+      end
+      if (fail_valid) begin
+        entry_failed[fail_block][fail_slot] <= 1'b1;
+      end
+      if (pop_valid && pop_last) begin
+        block_free[pop_block]   <= 1'b1;
+        block_filled[pop_block] <= 1'b0;
+      end
+      if (issue && !(pop_valid && pop_last)) begin
+        free_count <= free_count - 1'b1;
+      end else if (!issue && pop_valid && pop_last) begin
+        free_count <= free_count + 1'b1;
+      end
+    end
+  end
+
+
+endmodule
