@@ -303,7 +303,7 @@ The clock keeps PTP time (48-bit seconds, 30-bit nanoseconds, 32-bit fraction of
 Transmit ring registers
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Class c has its descriptor ring registers at 0x0200 + 32c. A ring is a circular array of SIZE entries of 64 bytes. Software writes entries and then moves TAIL past them. The DMA moves HEAD past each entry once it no longer needs it from memory. The ring is empty when HEAD equals TAIL, so it holds at most SIZE - 1 entries.
+Class c has its descriptor ring registers at 0x0200 + 32c. A ring is a circular array of SIZE entries of 64 bytes. Software writes entries and then moves TAIL past them. The DMA moves HEAD past each entry once it no longer needs it from memory. The ring is empty when HEAD equals TAIL, so it holds at most SIZE - 1 entries. HEAD can pass a descriptor before its gather buffers have been read, so a buffer stays in use until the frame's completion record has been written.
 
 .. list-table::
    :header-rows: 1
@@ -731,7 +731,7 @@ Transmit descriptor
 
 An inline frame (NUM_BUFFERS 0 and FLAGS.INLINE) of at most 192 bytes is carried in the ring itself, in the ceil(FRAME_LEN / 64) entries that follow its descriptor, starting at byte 0 of the first of them. These entries belong to the frame and HEAD moves past them with it.
 
-A descriptor is malformed, and completes with status DESC_ERROR without sending anything, when NUM_BUFFERS is above 4, NUM_BUFFERS is 0 without INLINE, an inline FRAME_LEN is above 192, the buffer lengths do not add up to FRAME_LEN, FRAME_LEN is outside 60 to 1,996, SC is above 7, or LAUNCH is set with LAUNCH_SEC of 2^33 or more or LAUNCH_NS of 10^9 or more. A frame whose buffer read returns an error response completes with status BUS_ERROR.
+A descriptor with INLINE set and NUM_BUFFERS 0 always occupies 1 + ceil(min(FRAME_LEN, 192) / 64) entries, also when it is malformed. A descriptor with INLINE set and 1 to 4 buffers is a gather descriptor. A descriptor is malformed, and completes with status DESC_ERROR without sending anything, when NUM_BUFFERS is above 4, NUM_BUFFERS is 0 without INLINE, an inline FRAME_LEN is above 192, the buffer lengths do not add up to FRAME_LEN, FRAME_LEN is outside 60 to 1,996, SC is above 7, or LAUNCH is set with LAUNCH_SEC of 2^33 or more or LAUNCH_NS of 10^9 or more. A frame whose buffer read returns an error response completes with status BUS_ERROR. A descriptor entry whose own read returns an error completes as a one-entry BUS_ERROR record. Error records are completed in ring order with the other frames of their ring, with no PN and a zero timestamp.
 
 Transmit completion record
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
