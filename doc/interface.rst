@@ -731,7 +731,7 @@ Transmit descriptor
 
 An inline frame (NUM_BUFFERS 0 and FLAGS.INLINE) of at most 192 bytes is carried in the ring itself, in the ceil(FRAME_LEN / 64) entries that follow its descriptor, starting at byte 0 of the first of them. These entries belong to the frame and HEAD moves past them with it.
 
-A descriptor with INLINE set and NUM_BUFFERS 0 always occupies 1 + ceil(min(FRAME_LEN, 192) / 64) entries, also when it is malformed. A descriptor with INLINE set and 1 to 4 buffers is a gather descriptor. A descriptor is malformed, and completes with status DESC_ERROR without sending anything, when NUM_BUFFERS is above 4, NUM_BUFFERS is 0 without INLINE, an inline FRAME_LEN is above 192, the buffer lengths do not add up to FRAME_LEN, FRAME_LEN is outside 60 to 1,996, SC is above 7, or LAUNCH is set with LAUNCH_SEC of 2^33 or more or LAUNCH_NS of 10^9 or more. A frame whose buffer read returns an error response completes with status BUS_ERROR. A descriptor entry whose own read returns an error completes as a one-entry BUS_ERROR record. Error records are completed in ring order with the other frames of their ring, with no PN and a zero timestamp.
+A descriptor with INLINE set and NUM_BUFFERS 0 always occupies 1 + ceil(min(FRAME_LEN, 192) / 64) entries, also when it is malformed. A descriptor with INLINE set, 1 to 4 buffers and a FRAME_LEN of at most 192 is a gather descriptor. With INLINE set, a FRAME_LEN above 192 is always malformed. A descriptor is malformed, and completes with status DESC_ERROR without sending anything, when NUM_BUFFERS is above 4, NUM_BUFFERS is 0 without INLINE, an inline FRAME_LEN is above 192, the buffer lengths do not add up to FRAME_LEN, FRAME_LEN is outside 60 to 1,996, SC is above 7, or LAUNCH is set with LAUNCH_SEC of 2^33 or more or LAUNCH_NS of 10^9 or more. A frame whose buffer read returns an error response completes with status BUS_ERROR. A descriptor entry whose own read returns an error completes as a one-entry BUS_ERROR record. Error records are completed in ring order with the other frames of their ring, with no PN and a zero timestamp.
 
 Transmit completion record
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
