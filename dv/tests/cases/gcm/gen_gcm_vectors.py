@@ -1,0 +1,203 @@
+#!/usr/bin/env python3
+"""Write the GCM vectors for the ul_gcm unit tests.
+
+Keystreams, H and E(J0) come from AES-ECB, ciphertext and tags from AESGCM,
+both in the cryptography package. H squared uses the bit-serial GF(2^128)
+multiply of the GCM specification (NIST SP 800-38D, section 6.3).
+"""
+
+import argparse
+import random
+from pathlib import Path
+
+from cryptography.hazmat.primitives.ciphers import Cipher, algorithms, modes
+from cryptography.hazmat.primitives.ciphers.aead import AESGCM
+
+SUITE_128, SUITE_256, SUITE_XPN_128, SUITE_XPN_256 = range(4)
+TX, RX = 0, 1
+GCM_R = 0xE1 << 120
+
+
+def gf128_mul(x, y):
+    z, v = 0, y
+    for i in range(127, -1, -1):
+        if (x >> i) & 1:
+            z ^= v
+        v = (v >> 1) ^ GCM_R if v & 1 else v >> 1
+    return z
+
+
+def aes_ecb(key, block):
+    enc = Cipher(algorithms.AES(key), modes.ECB()).encryptor()
+    return enc.update(block) + enc.finalize()
+
+
+def hexblocks(data):
+    padded = data + bytes(-len(data) % 16)
+    return [padded[i:i + 16].hex() for i in range(0, len(padded), 16)]
+
+
+class Sa:
+    def __init__(self, rng, slot, suite):
+        self.slot = slot
+        self.suite = suite
+        self.key = rng.randbytes(32 if suite in (SUITE_256, SUITE_XPN_256) else 16)
+        self.ssci = rng.getrandbits(32)
+        self.salt = rng.getrandbits(96)
+        # A 128-bit key sits in the lower half; fill the upper half to check it is ignored
+        self.key_field = (rng.randbytes(16) if len(self.key) == 16 else b"") + self.key
+        self.h = aes_ecb(self.key, bytes(16))
+        hint = int.from_bytes(self.h, "big")
+        self.h2 = gf128_mul(hint, hint).to_bytes(16, "big")
+
+    def install_line(self, tag):
+        return (f"{tag} {self.suite} {self.slot} {self.key_field.hex()} "
+                f"{self.ssci:08x} {self.salt:024x} {self.h.hex()} {self.h2.hex()}")
+
+
+def frame_record(sa, direction, sci, pn, aad, plain):
+    if sa.suite in (SUITE_XPN_128, SUITE_XPN_256):
+        iv_int = ((sa.ssci << 64) | pn) ^ sa.salt
+    else:
+        iv_int = (sci << 32) | (pn & 0xFFFF_FFFF)
+    iv = iv_int.to_bytes(12, "big")
+    sealed = AESGCM(sa.key).encrypt(iv, plain, aad)
+    cipher, tag = sealed[:-16], sealed[-16:]
+    nblk = (len(plain) + 15) // 16
+    ks = b"".join(aes_ecb(sa.key, iv + (c + 2).to_bytes(4, "big")) for c in range(nblk))
+    assert bytes(p ^ k for p, k in zip(plain, ks)) == cipher
+    ej0 = aes_ecb(sa.key, iv + (1).to_bytes(4, "big"))
+    lines = [f"V {sa.suite} {sa.slot} {direction} {len(aad)} {len(plain)}",
+             f"X {sci:016x} {pn:016x} {ej0.hex()} {tag.hex()}"]
+    lines += [f"A {b}" for b in hexblocks(aad)]
+    lines += [f"C {b}" for b in hexblocks(cipher)]
+    lines += [f"S {ks[i:i + 16].hex()}" for i in range(0, len(ks), 16)]
+    return lines
+
+
+def macsec_split(frame_len, with_sci, offset, confidential):
+    """Return (aad_len, cipher_len) of a frame of frame_len bytes without FCS."""
+    user = frame_len - 12
+    tag = 16 if with_sci else 8
+    if not confidential:
+        return 12 + tag + user, 0
+    clear = min(offset, user)
+    return 12 + tag + clear, user - clear
+
+
+def pn_for(rng, suite):
+    if suite in (SUITE_XPN_128, SUITE_XPN_256):
+        return rng.getrandbits(64) | 1
+    return rng.getrandbits(32) | 1
+
+
+def sweep(rng):
+    out = ["# sweep: four suites, every MACsec AAD length, cipher lengths 0 to 2000"]
+    slot = 0
+    aad_lengths = [20, 28, 50, 58, 70, 78]
+    count = 0
+    for suite in range(4):
+        for alen in aad_lengths:
+            lengths = list(range(0, 18)) + [31, 32, 33, 46, 47, 48, 64, 79, 80, 256]
+            lengths += sorted(rng.sample(range(100, 2000), 6)) + [1999, 2000]
+            for clen in lengths:
+                sa = Sa(rng, slot, suite)
+                out.append(sa.install_line("I"))
+                out += frame_record(sa, count % 2, rng.getrandbits(64), pn_for(rng, suite),
+                                    rng.randbytes(alen), rng.randbytes(clen))
+                slot = (slot + 7) % 96
+                count += 1
+        # Integrity only, the whole frame is AAD
+        for frame_len in (60, 61, 75, 76, 100, 1000, 1500, 1996):
+            for with_sci in (False, True):
+                alen, clen = macsec_split(frame_len, with_sci, 0, False)
+                sa = Sa(rng, slot, suite)
+                out.append(sa.install_line("I"))
+                out += frame_record(sa, count % 2, rng.getrandbits(64), pn_for(rng, suite),
+                                    rng.randbytes(alen), b"")
+                slot = (slot + 7) % 96
+                count += 1
+    return out, count
+
+
+def stream(rng, name, frames_spec, extra_installs):
+    """Back-to-back frames on both directions with the SAs they use."""
+    out = [f"# stream {name}"]
+    sas = {}
+    frames = []
+    pns = {}
+    for direction, sc, an, suite, frame_len, with_sci, offset, conf in frames_spec:
+        slot = (4 * sc + an) if direction == TX else (32 + 4 * sc + an)
+        if slot not in sas:
+            sas[slot] = Sa(rng, slot, suite)
+            pns[slot] = pn_for(rng, suite)
+        sa = sas[slot]
+        alen, clen = macsec_split(frame_len, with_sci, offset, conf)
+        sci = (0x0011_2233_4455_0000 | (sc << 8) | direction) & (2 ** 64 - 1)
+        pns[slot] += 1
+        frames.append(frame_record(sa, direction, sci, pns[slot],
+                                   rng.randbytes(alen), rng.randbytes(clen)))
+    for sa in sas.values():
+        out.append(sa.install_line("I"))
+    for slot, suite in extra_installs:
+        out.append(Sa(rng, slot, suite).install_line("M"))
+    for lines in frames:
+        out += lines
+    return out, len(frames)
+
+
+def r2_spec(rng):
+    spec = []
+    lengths = [60, 60, 60, 60, 75, 76, 252, 60, 1000, 60, 1996, 60, 200, 60]
+    for direction in (TX, RX):
+        for offset in (0, 30, 50):
+            for with_sci in (False, True):
+                for frame_len in lengths:
+                    spec.append((direction, rng.randrange(2), 0, SUITE_XPN_256,
+                                 frame_len, with_sci, offset, True))
+    return spec
+
+
+def r3_spec(rng):
+    spec = []
+    for direction in (TX, RX):
+        for frame_len in (60, 996):
+            for _ in range(3):
+                for sc in (1, 2):
+                    spec.append((direction, sc, 0, SUITE_128 if sc == 1 else SUITE_XPN_128,
+                                 frame_len, False, 0, True))
+            # Switch AN on back-to-back frames of one SC
+            for an in (1, 2, 1, 2):
+                spec.append((direction, 3, an, SUITE_256 if direction == TX else SUITE_XPN_256,
+                             frame_len, True, 30, True))
+    return spec
+
+
+def interleave(spec):
+    tx = [s for s in spec if s[0] == TX]
+    rx = [s for s in spec if s[0] == RX]
+    return tx + rx
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", default=str(Path(__file__).resolve().parent))
+    parser.add_argument("--seed", type=int, default=20240611)
+    args = parser.parse_args()
+    rng = random.Random(args.seed)
+    header = "# generated by dv/tests/cases/gcm/gen_gcm_vectors.py, do not edit"
+    files = {}
+    lines, count = sweep(rng)
+    files["gcm_sweep.txt"] = (lines, count)
+    files["gcm_r2.txt"] = stream(rng, "r2", interleave(r2_spec(rng)),
+                                 [(30, SUITE_XPN_256), (95, SUITE_128), (31, SUITE_256)])
+    files["gcm_r3.txt"] = stream(rng, "r3", interleave(r3_spec(rng)),
+                                 [(7, SUITE_XPN_128), (90, SUITE_256)])
+    for name, (body, count) in files.items():
+        path = Path(args.out) / name
+        path.write_text("\n".join([header] + body + ["END"]) + "\n")
+        print(f"wrote {path} with {count} frames")
+
+
+if __name__ == "__main__":
+    main()

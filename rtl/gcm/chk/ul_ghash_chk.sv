@@ -1,0 +1,53 @@
+// E(J0) order checker for GHASH
+
+module ul_ghash_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic j0_valid,
+    input logic j0_dir,
+    input logic j0_ctx,
+    input logic tag_form,
+    input logic tag_dir,
+    input logic tag_ctx
+);
+
+  // Count J0 blocks and tags per direction and context
+  logic [15:0] j0_count [4];
+  logic [15:0] tag_count[4];
+  logic [15:0] j0_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < 4; i++) begin
+        j0_count[i]  <= '0;
+        tag_count[i] <= '0;
+      end
+    end else begin
+      if (j0_valid) begin
+        j0_count[{j0_dir, j0_ctx}] <= j0_count[{j0_dir, j0_ctx}] + 1'b1;
+      end
+      if (tag_form) begin
+        tag_count[{tag_dir, tag_ctx}] <= tag_count[{tag_dir, tag_ctx}] + 1'b1;
+      end
+    end
+  end
+
+  assign j0_seen = j0_count[{tag_dir, tag_ctx}]
+      + ((j0_valid && j0_dir == tag_dir && j0_ctx == tag_ctx) ? 16'd1 : 16'd0);
+
+  // The tag must use its own frame's E(J0), not the next frame's
+  a_ej0_of_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tag_form |-> j0_seen == tag_count[{tag_dir, tag_ctx}] + 16'd1)
+  else
+    $error(
+        "tag of ctx %0d/%0d formed with %0d J0 blocks for %0d tags",
+        tag_dir,
+        tag_ctx,
+        j0_seen,
+        tag_count[{
+          tag_dir, tag_ctx
+        }]
+    );
+
+endmodule
