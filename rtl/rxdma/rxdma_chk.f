@@ -1,0 +1,2 @@
+rtl/rxdma/chk/ul_rxdma_chk.sv
+rtl/rxdma/chk/ul_rxdma_bind.sv
