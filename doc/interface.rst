@@ -410,7 +410,7 @@ Receive ring r (0 to 3) has its registers at 0x0400 + 64r. Each ring has a buffe
    * - +0x0C
      - BUF_HEAD
      - RO
-     - [15:0] next buffer descriptor the DMA will read.
+     - [15:0] next buffer descriptor the DMA will read. It moves when the descriptor's data has arrived.
    * - +0x10
      - BUF_TAIL
      - RW
@@ -465,7 +465,7 @@ Base addresses and sizes can be written only while ENABLE is 0. Otherwise the wr
    * - 0x0508
      - RX_WC_TIMEOUT
      - RW
-     - [15:0] cycles after which a partly filled write-combining buffer is written. Reset 256.
+     - [15:0] cycles after which a partly filled write-combining buffer is written. Reset 256. Below 128 the partly filled bursts of short frames on four rings can use up the write IDs, and the receive path no longer keeps line rate.
 
 PTP frames (EtherType 0x88F7, directly or behind one VLAN tag, found after decryption) always go to ring 0.
 
@@ -805,9 +805,9 @@ Receive buffer descriptor
    * - 0x08
      - 4
      - BUF_LEN
-     - Buffer length in bytes, a multiple of 64, at least 2,048.
+     - Buffer length in bytes, a multiple of 64, at least 2,048. At most the first 64 KB of a buffer are used.
 
-Frames are packed into the current buffer of their ring. Each frame starts at a 64-byte aligned offset, directly after the previous frame of that ring rounded up to 64 bytes. A frame that does not fit into the rest of the buffer goes to the start of the next buffer, and the rest of the old buffer stays unused. A buffer is given back to software when its last frame's completion has been written.
+Frames are packed into the current buffer of their ring. Each frame starts at a 64-byte aligned offset, directly after the previous frame of that ring rounded up to 64 bytes. A frame that does not fit into the rest of the buffer goes to the start of the next buffer, and the rest of the old buffer stays unused. A buffer is given back to software when its last frame's completion has been written. A frame longer than a whole buffer is discarded and counted in DROPS, and the buffer is kept. A write response error marks every frame with bytes in that burst with FLAGS.BUS_ERROR.
 
 Receive completion record
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -855,7 +855,7 @@ Receive completion record
    * - 0x0B
      - 1
      - CAUSE
-     - Counter that the frame incremented (the verdict code of the counters table).
+     - Counter that the frame incremented, given as its verdict code.
    * - 0x0C
      - 4
      - PN
