@@ -69,6 +69,7 @@ interface ul_cfg_if;
   validate_e                    validate_frames;
   logic                         replay_protect;
   logic [31:0]                  replay_window;
+  conf_offset_e                 rx_conf_offset [RX_SCS];
 
   // Packet number state, loaded only at key install
   logic                         tx_pn_init;
@@ -188,6 +189,7 @@ interface ul_cfg_if;
     output validate_frames,
     output replay_protect,
     output replay_window,
+    output rx_conf_offset,
     output tx_pn_init,
     output rx_pn_init,
     output pn_init_slot,
@@ -362,6 +364,7 @@ interface ul_cfg_if;
     input  validate_frames,
     input  replay_protect,
     input  replay_window,
+    input  rx_conf_offset,
     input  rx_pn_init,
     input  pn_init_slot,
     input  pn_init_value,
