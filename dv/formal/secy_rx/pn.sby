@@ -1,0 +1,14 @@
+# PN recovery and the replay decision over every input, including the full 32-bit lower PN
+[options]
+mode prove
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang ul_secy_rx_pn.sv pn_proof.sv
+prep -top pn_proof
+
+[files]
+../../../rtl/secy_rx/ul_secy_rx_pn.sv
+pn_proof.sv

@@ -1,0 +1,393 @@
+// ul_secy_rx unit testbench with the GCM engine and key store
+
+`timescale 1ns / 1ps
+
+module tb_secy_rx;
+  import ul_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 200000;
+  localparam int unsigned MAX_BYTES = 2048;
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #1.28 clk = ~clk;
+
+  ul_cfg_if   cfg ();
+  ul_rxs_if   rx_stream ();
+  ul_ks_if    tx_ks ();
+  ul_gh_if    tx_gh ();
+  ul_ks_if    rx_ks ();
+  ul_gh_if    rx_gh ();
+  ul_keyrd_if key_port ();
+  ul_rxbuf_if rx_buffer ();
+
+  // Key store install port
+  logic                  install_valid;
+  logic                  install_ready;
+  logic [KEY_SLOT_W-1:0] install_slot;
+  suite_e                install_suite;
+  logic [255:0]          install_key;
+  logic [31:0]           install_ssci;
+  logic [95:0]           install_salt;
+  logic                  install_done;
+  logic [KEY_SLOT_W-1:0] install_done_slot;
+
+  ul_secy_rx dut (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .cfg       (cfg.secy_rx),
+    .counters  (cfg.counters),
+    .rx_stream (rx_stream.secy),
+    .ks        (rx_ks.client),
+    .gh        (rx_gh.client),
+    .rx_buffer (rx_buffer.secy)
+  );
+
+  ul_gcm u_gcm (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .tx_ks    (tx_ks.engine),
+    .tx_gh    (tx_gh.engine),
+    .rx_ks    (rx_ks.engine),
+    .rx_gh    (rx_gh.engine),
+    .key_port (key_port.engine)
+  );
+
+  ul_keystore u_keystore (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .key_port          (key_port.store),
+    .install_valid     (install_valid),
+    .install_ready     (install_ready),
+    .install_slot      (install_slot),
+    .install_suite     (install_suite),
+    .install_key       (install_key),
+    .install_ssci      (install_ssci),
+    .install_salt      (install_salt),
+    .install_done      (install_done),
+    .install_done_slot (install_done_slot)
+  );
+
+  // The TX side of the engine stays idle
+  assign tx_ks.start = 1'b0;
+  assign tx_ks.start_ctx = 1'b0;
+  assign tx_ks.start_slot = '0;
+  assign tx_ks.start_suite = SUITE_GCM_AES_128;
+  assign tx_ks.start_sci = '0;
+  assign tx_ks.start_pn = '0;
+  assign tx_ks.blk_valid = 1'b0;
+  assign tx_ks.blk_ctx = 1'b0;
+  assign tx_ks.blk_counter = '0;
+  assign tx_gh.valid = 1'b0;
+  assign tx_gh.ctx = 1'b0;
+  assign tx_gh.data = '0;
+  assign tx_gh.first = 1'b0;
+  assign tx_gh.last = 1'b0;
+  assign tx_gh.len_a_bits = '0;
+  assign tx_gh.len_c_bits = '0;
+
+  // Expected records
+  typedef struct {
+    int          verdict;
+    int          discard;
+    int          length;
+    byte unsigned data[$];
+  } expect_t;
+
+  expect_t     expected[$];
+  int unsigned errors = 0;
+  string       test_name;
+  int unsigned records = 0;
+  int unsigned frames_sent = 0;
+  bit          input_done = 1'b0;
+  bit          line_rate = 1'b0;
+  int unsigned overruns = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && cfg.ev_rx_overrun) begin
+      overruns++;
+      $error("overrun: frame dropped");
+      errors++;
+    end
+  end
+
+  // Parse a hex string into bytes
+  function automatic void hex_bytes(string text, ref byte unsigned data[$]);
+    data.delete();
+    for (int i = 0; i + 1 < text.len(); i += 2) begin
+      int unsigned value;
+      void'($sscanf(text.substr(i, i + 1), "%h", value));
+      data.push_back(8'(value));
+    end
+  endfunction
+
+  task automatic send_frame(byte unsigned data[$]);
+    int unsigned words;
+    words = (data.size() + 7) / 8;
+    for (int w = 0; w < int'(words); w++) begin
+      @(negedge clk);
+      rx_stream.valid = 1'b1;
+      rx_stream.first = w == 0;
+      rx_stream.last = w == int'(words) - 1;
+      rx_stream.nbytes = (w == int'(words) - 1) ? 4'(data.size() - 8 * w) : 4'd8;
+      rx_stream.data = '0;
+      for (int b = 0; b < 8; b++) begin
+        if (8 * w + b < data.size()) begin
+          rx_stream.data[8*b+:8] = data[8*w+b];
+        end
+      end
+      rx_stream.timestamp = {48'(frames_sent), 30'(frames_sent * 7), 32'hABCD_0000};
+      rx_stream.fcs_error = 1'b0;
+      rx_stream.len_error = 1'b0;
+      rx_stream.code_error = 1'b0;
+    end
+    @(negedge clk);
+    rx_stream.valid = 1'b0;
+    frames_sent++;
+    // Preamble, SFD, FCS and gap: 2.5 words at line rate with the FCS already removed
+    if (line_rate) begin
+      @(negedge clk);
+      if (frames_sent % 2 == 0) begin
+        @(negedge clk);
+      end
+    end else begin
+      repeat ($urandom_range(3, 12)) @(negedge clk);
+    end
+  endtask
+
+  task automatic install(int slot, int suite, string key, string ssci, string salt, string pn,
+                         int in_use, int generation);
+    @(negedge clk);
+    install_valid = 1'b1;
+    install_slot = KEY_SLOT_W'(slot);
+    install_suite = suite_e'(suite);
+    void'($sscanf(key, "%h", install_key));
+    void'($sscanf(ssci, "%h", install_ssci));
+    void'($sscanf(salt, "%h", install_salt));
+    do @(posedge clk); while (!install_ready);
+    @(negedge clk);
+    install_valid = 1'b0;
+    do @(posedge clk); while (!install_done);
+    @(negedge clk);
+    cfg.rx_pn_init = 1'b1;
+    cfg.pn_init_slot = KEY_SLOT_W'(slot);
+    void'($sscanf(pn, "%h", cfg.pn_init_value));
+    @(negedge clk);
+    cfg.rx_pn_init = 1'b0;
+    cfg.rx_sa[slot-RX_SLOT_BASE].in_use = in_use[0];
+    cfg.rx_sa[slot-RX_SLOT_BASE].suite = suite_e'(suite);
+    cfg.rx_sa[slot-RX_SLOT_BASE].generation = SA_GEN_W'(generation);
+  endtask
+
+  // Drive the case file
+  task automatic run_cases(string path);
+    int fd;
+    string line;
+    string kind;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $fatal(1, "cannot open %s", path);
+    end
+    while ($fgets(line, fd)) begin
+      void'($sscanf(line, "%s", kind));
+      if (kind == "C") begin
+        int validate, protect, window;
+        void'($sscanf(line, "%s %d %d %d", kind, validate, protect, window));
+        // Change modes only between frames with nothing in flight
+        wait (expected.size() == 0);
+        @(negedge clk);
+        cfg.validate_frames = validate_e'(validate);
+        cfg.replay_protect = protect[0];
+        cfg.replay_window = 32'(window);
+        $display("[%0t] validateFrames %0d, replayProtect %0d, window %0d", $time, validate, protect,
+                 window);
+      end else if (kind == "S") begin
+        int sc, enable, offset;
+        logic [63:0] sci;
+        void'($sscanf(line, "%s %d %d %h %d", kind, sc, enable, sci, offset));
+        cfg.rx_sc[sc].enable = enable[0];
+        cfg.rx_sc[sc].sci = sci;
+        cfg.rx_conf_offset[sc] = conf_offset_e'(offset);
+      end else if (kind == "K") begin
+        int slot, suite, in_use, generation;
+        string key, ssci, salt, pn;
+        void'($sscanf(line, "%s %d %d %s %s %s %s %d %d", kind, slot, suite, key, ssci, salt, pn,
+                      in_use, generation));
+        install(slot, suite, key, ssci, salt, pn, in_use, generation);
+        $display("[%0t] installed key slot %0d suite %0d", $time, slot, suite);
+      end else if (kind == "A") begin
+        int slot, in_use, suite, generation;
+        void'($sscanf(line, "%s %d %d %d %d", kind, slot, in_use, suite, generation));
+        cfg.rx_sa[slot-RX_SLOT_BASE].in_use = in_use[0];
+        cfg.rx_sa[slot-RX_SLOT_BASE].suite = suite_e'(suite);
+        cfg.rx_sa[slot-RX_SLOT_BASE].generation = SA_GEN_W'(generation);
+        @(negedge clk);
+      end else if (kind == "B") begin
+        int on;
+        void'($sscanf(line, "%s %d", kind, on));
+        line_rate = on[0];
+        $display("[%0t] line rate %0d", $time, on);
+      end else if (kind == "F") begin
+        int length;
+        string text;
+        byte unsigned data[$];
+        void'($sscanf(line, "%s %d %s", kind, length, text));
+        hex_bytes(text, data);
+        if (data.size() != length) begin
+          $fatal(1, "bad frame line: %0d bytes, expected %0d", data.size(), length);
+        end
+        send_frame(data);
+      end else if (kind == "E") begin
+        expect_t e;
+        string text;
+        void'($sscanf(line, "%s %d %d %d %s", kind, e.verdict, e.discard, e.length, text));
+        if (text != "-") begin
+          hex_bytes(text, e.data);
+        end
+        expected.push_back(e);
+      end
+    end
+    $fclose(fd);
+    input_done = 1'b1;
+  endtask
+
+  // DMA model: take records, read delivered frames, free lines
+  logic [RXBUF_LINE_W:0] free_ptr;
+
+  task automatic read_line(logic [RXBUF_LINE_W-1:0] line, output logic [LINE_W-1:0] data);
+    @(negedge clk);
+    rx_buffer.rec_ready = 1'b0;
+    rx_buffer.rd_valid = 1'b1;
+    rx_buffer.rd_line = line;
+    do @(posedge clk); while (!rx_buffer.rd_ready);
+    @(negedge clk);
+    rx_buffer.rd_valid = 1'b0;
+    do @(posedge clk); while (!rx_buffer.rd_data_valid);
+    data = rx_buffer.rd_data;
+  endtask
+
+  initial begin : consumer
+    rx_rec_t rec;
+    expect_t e;
+    logic [LINE_W-1:0] line_data;
+    int lines;
+    rx_buffer.rd_valid = 1'b0;
+    rx_buffer.rec_ready = 1'b0;
+    rx_buffer.free_valid = 1'b0;
+    rx_buffer.free_line = '0;
+    free_ptr = '0;
+    wait (rst_n);
+    forever begin
+      @(negedge clk);
+      rx_buffer.free_valid = 1'b0;
+      rx_buffer.rec_ready = $urandom_range(0, 7) != 0;
+      @(posedge clk);
+      if (rx_buffer.rec_valid && rx_buffer.rec_ready) begin
+        rec = rx_buffer.rec;
+        if (expected.size() == 0) begin
+          $error("record with nothing expected");
+          errors++;
+          continue;
+        end
+        e = expected.pop_front();
+        if (int'(rec.verdict) != e.verdict || int'(rec.discard) != e.discard) begin
+          $error("record %0d: verdict %0d discard %0d, expected %0d %0d", records, rec.verdict,
+                 rec.discard, e.verdict, e.discard);
+          errors++;
+        end
+        lines = 0;
+        if (!rec.discard && !e.discard) begin
+          if (int'(rec.length) != e.length) begin
+            $error("record %0d: length %0d, expected %0d", records, rec.length, e.length);
+            errors++;
+          end
+          lines = (int'(rec.length) + LINE_BYTES - 1) / LINE_BYTES;
+          for (int l = 0; l < lines; l++) begin
+            read_line(RXBUF_LINE_W'(rec.start_line + l), line_data);
+            for (int b = 0; b < LINE_BYTES; b++) begin
+              if (l * LINE_BYTES + b < e.length &&
+                  line_data[8*b+:8] != e.data[l*LINE_BYTES+b]) begin
+                $error("record %0d: byte %0d is %h, expected %h", records, l * LINE_BYTES + b,
+                       line_data[8*b+:8], e.data[l*LINE_BYTES+b]);
+                errors++;
+                break;
+              end
+            end
+          end
+        end
+        // Free everything before this frame, and the frame itself once read
+        if (lines == 0) begin
+          @(negedge clk);
+          rx_buffer.rec_ready = 1'b0;
+        end
+        free_ptr = free_ptr + (RXBUF_LINE_W + 1)'(RXBUF_LINE_W'(rec.start_line - free_ptr[RXBUF_LINE_W-1:0])) +
+                   (RXBUF_LINE_W + 1)'(lines);
+        rx_buffer.free_valid = 1'b1;
+        rx_buffer.free_line = free_ptr;
+        records++;
+        if (records % 10 == 0) begin
+          $display("[%0t] %0d records checked", $time, records);
+        end
+      end
+    end
+  end
+
+  // Watchdog
+  int unsigned cycles = 0;
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: %0d cycles, %0d records, %0d expected left", cycles, records,
+             expected.size());
+    end
+  end
+
+  initial begin
+    string path;
+    rst_n = 1'b0;
+    rx_stream.valid = 1'b0;
+    rx_stream.first = 1'b0;
+    rx_stream.last = 1'b0;
+    install_valid = 1'b0;
+    cfg.rx_clear = 1'b0;
+    cfg.sa_commit = 1'b0;
+    cfg.validate_frames = VALIDATE_STRICT;
+    cfg.replay_protect = 1'b1;
+    cfg.replay_window = '0;
+    cfg.rx_pn_init = 1'b0;
+    cfg.pn_init_slot = '0;
+    cfg.pn_init_value = '0;
+    cfg.pn_rd_slot = '0;
+    cfg.cnt_rd_en = 1'b0;
+    cfg.cnt_rd_addr = '0;
+    for (int sc = 0; sc < RX_SCS; sc++) begin
+      cfg.rx_sc[sc] = '0;
+      cfg.rx_conf_offset[sc] = OFFSET_0;
+    end
+    for (int sa = 0; sa < RX_SAS; sa++) begin
+      cfg.rx_sa[sa] = '0;
+    end
+    if (!$value$plusargs("name=%s", test_name)) begin
+      test_name = "secy_rx_cases";
+    end
+    if (!$value$plusargs("cases=%s", path)) begin
+      path = "dv/tests/cases/secy_rx/secy_rx_cases.txt";
+    end
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(negedge clk);
+    $display("[%0t] running %s", $time, path);
+    run_cases(path);
+    wait (expected.size() == 0);
+    repeat (50) @(negedge clk);
+    $display("[%0t] %0d frames sent, %0d records checked", $time, frames_sent, records);
+    if (errors == 0) begin
+      $display("TEST PASSED %s", test_name);
+    end else begin
+      $error("%0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

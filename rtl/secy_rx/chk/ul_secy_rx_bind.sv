@@ -1,0 +1,43 @@
+// ul_secy_rx checker bindings
+
+bind ul_secy_rx ul_secy_rx_chk u_secy_rx_chk (
+  .clk           (clk),
+  .rst_n         (rst_n),
+  .word_push     (word_push),
+  .word_in_ready (word_in_ready),
+  .gh_push       (gh_push),
+  .gh_in_ready   (gh_in_ready),
+  .tag_push      (gh.tag_valid),
+  .tag_in_ready  (tag_in_ready),
+  .rec_push      (rec_push),
+  .rec_in_ready  (rec_in_ready),
+  .frame_count   (frame_count),
+  .blk_valid     (ks.blk_valid),
+  .blk_ready     (ks.blk_ready),
+  .blk_ctx       (ks.blk_ctx),
+  .blk_counter   (ks.blk_counter),
+  .gh_valid      (gh.valid),
+  .gh_ready      (gh.ready),
+  .gh_data       (gh.data),
+  .gh_last       (gh.last),
+  .rec_valid     (rx_buffer.rec_valid),
+  .rec_ready     (rx_buffer.rec_ready),
+  .rd_valid      (rx_buffer.rd_valid),
+  .rd_ready      (rx_buffer.rd_ready),
+  .rd_data_valid (rx_buffer.rd_data_valid),
+  .line_write    (line_write)
+);
+
+bind ul_secy_rx_commit ul_secy_rx_pn_chk u_pn_chk (
+  .clk            (clk),
+  .rst_n          (rst_n),
+  .check          (state == COMMIT_CHECK),
+  .next_pn        (sa_next),
+  .replay_window  (replay_window),
+  .replay_protect (replay_protect && validate_frames != ul_pkg::VALIDATE_DISABLED),
+  .xpn            (ul_pkg::suite_is_xpn(frame.suite)),
+  .wire_pn        (frame.wire_pn),
+  .lowest_pn      (lowest_pn),
+  .full_pn        (full_pn),
+  .late           (late_raw)
+);

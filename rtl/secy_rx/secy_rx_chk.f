@@ -1,0 +1,3 @@
+rtl/secy_rx/chk/ul_secy_rx_chk.sv
+rtl/secy_rx/chk/ul_secy_rx_pn_chk.sv
+rtl/secy_rx/chk/ul_secy_rx_bind.sv
