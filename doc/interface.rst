@@ -587,7 +587,7 @@ The SA tables exist twice. Software writes the shadow copy, and a write of SA_CO
    * - 0x2200 + 16s
      - RX_SC_CTRL_s
      - RW
-     - Receive SC s (0 to 15): [0] ENABLE.
+     - Receive SC s (0 to 15): [0] ENABLE, [9:8] OFFSET, the confidentiality offset its frames use (0 for 0 bytes, 1 for 30, 2 for 50).
    * - 0x2204 + 16s, 0x2208 + 16s
      - RX_SC_SCI_L_s, RX_SC_SCI_H_s
      - RW

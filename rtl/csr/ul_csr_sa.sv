@@ -4,19 +4,19 @@ module ul_csr_sa
   import ul_pkg::*;
   import ul_csr_pkg::*;
 (
-  input  logic                          clk,
-  input  logic                          rst_n,
-  input  logic                          acc_start,
-  input  logic                          acc_write,
-  input  logic         [CSR_ADDR_W-1:0] acc_addr,
-  input  logic         [CSR_DATA_W-1:0] acc_wdata,
-  input  logic         [           3:0] acc_wstrb,
-  output logic                          acc_hit,
-  output logic                          acc_done,
-  output logic         [CSR_DATA_W-1:0] acc_rdata,
-  output logic                          acc_error,
-  input  logic         [ KEY_SLOTS-1:0] key_installed,
-         ul_cfg_if.csr                  cfg
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          acc_start,
+    input  logic                          acc_write,
+    input  logic         [CSR_ADDR_W-1:0] acc_addr,
+    input  logic         [CSR_DATA_W-1:0] acc_wdata,
+    input  logic         [           3:0] acc_wstrb,
+    output logic                          acc_hit,
+    output logic                          acc_done,
+    output logic         [CSR_DATA_W-1:0] acc_rdata,
+    output logic                          acc_error,
+    input  logic         [ KEY_SLOTS-1:0] key_installed,
+           ul_cfg_if.csr                  cfg
 );
 
   localparam int unsigned TX_SC_SLOT = $clog2(TX_SC_STRIDE);
@@ -62,47 +62,49 @@ module ul_csr_sa
   localparam rx_sa_t RX_SA_RESET = '0;
 
   // Shadow copies and dirty marks
-  tx_sc_t                  tx_sc_shadow        [TX_SCS];
-  sa_entry_t               tx_sa_shadow        [TX_SAS];
-  rx_sc_t                  rx_sc_shadow        [RX_SCS];
-  sa_entry_t               rx_sa_shadow        [RX_SAS];
-  logic      [ TX_SCS-1:0] tx_sc_dirty;
-  logic      [ TX_SAS-1:0] tx_sa_dirty;
-  logic      [ RX_SCS-1:0] rx_sc_dirty;
-  logic      [ RX_SAS-1:0] rx_sa_dirty;
+  tx_sc_t                     tx_sc_shadow        [TX_SCS];
+  sa_entry_t                  tx_sa_shadow        [TX_SAS];
+  rx_sc_t                     rx_sc_shadow        [RX_SCS];
+  conf_offset_e               rx_offset_shadow    [RX_SCS];
+  sa_entry_t                  rx_sa_shadow        [RX_SAS];
+  logic         [ TX_SCS-1:0] tx_sc_dirty;
+  logic         [ TX_SAS-1:0] tx_sa_dirty;
+  logic         [ RX_SCS-1:0] rx_sc_dirty;
+  logic         [ RX_SAS-1:0] rx_sa_dirty;
 
   // Active copies
-  tx_sc_t                  tx_sc_active        [TX_SCS];
-  tx_sa_t                  tx_sa_active        [TX_SAS];
-  rx_sc_t                  rx_sc_active        [RX_SCS];
-  rx_sa_t                  rx_sa_active        [RX_SAS];
+  tx_sc_t                     tx_sc_active        [TX_SCS];
+  tx_sa_t                     tx_sa_active        [TX_SAS];
+  rx_sc_t                     rx_sc_active        [RX_SCS];
+  conf_offset_e               rx_offset_active    [RX_SCS];
+  rx_sa_t                     rx_sa_active        [RX_SAS];
 
   // Other SecY controls
-  validate_e               validate_frames;
-  logic                    replay_protect;
-  logic      [       31:0] replay_window;
-  logic                    commit_refused;
+  validate_e                  validate_frames;
+  logic                       replay_protect;
+  logic         [       31:0] replay_window;
+  logic                       commit_refused;
 
   // Decoded access
-  logic                    in_tx_sc;
-  logic                    in_tx_sa;
-  logic                    in_rx_sc;
-  logic                    in_rx_sa;
-  logic      [TX_SC_W-1:0] tx_sc_index;
-  logic      [RX_SC_W-1:0] rx_sc_index;
-  logic      [TX_SA_W-1:0] tx_sa_index;
-  logic      [RX_SA_W-1:0] rx_sa_index;
-  logic      [        3:0] sc_word;
-  word_t                   read_value;
-  word_t                   merged;
-  logic                    hit;
-  logic                    refuse;
-  logic                    write_now;
-  logic                    commit_request;
-  logic                    commit_blocked;
-  logic                    commit_now;
-  logic      [ TX_SAS-1:0] tx_sa_in_use_shadow;
-  logic      [ RX_SAS-1:0] rx_sa_in_use_shadow;
+  logic                       in_tx_sc;
+  logic                       in_tx_sa;
+  logic                       in_rx_sc;
+  logic                       in_rx_sa;
+  logic         [TX_SC_W-1:0] tx_sc_index;
+  logic         [RX_SC_W-1:0] rx_sc_index;
+  logic         [TX_SA_W-1:0] tx_sa_index;
+  logic         [RX_SA_W-1:0] rx_sa_index;
+  logic         [        3:0] sc_word;
+  word_t                      read_value;
+  word_t                      merged;
+  logic                       hit;
+  logic                       refuse;
+  logic                       write_now;
+  logic                       commit_request;
+  logic                       commit_blocked;
+  logic                       commit_now;
+  logic         [ TX_SAS-1:0] tx_sa_in_use_shadow;
+  logic         [ RX_SAS-1:0] rx_sa_in_use_shadow;
 
   assign in_tx_sc    = (acc_addr >= REG_TX_SC_TABLE) && (acc_addr < TX_SC_END);
   assign in_tx_sa    = (acc_addr >= REG_TX_SA_TABLE) && (acc_addr < TX_SA_END);
@@ -151,7 +153,10 @@ module ul_csr_sa
       endcase
     end else if (in_rx_sc) begin
       unique case (sc_word)
-        SC_CTRL:  read_value = CSR_DATA_W'(rx_sc_shadow[rx_sc_index].enable);
+        SC_CTRL: begin
+          read_value                   = CSR_DATA_W'(rx_sc_shadow[rx_sc_index].enable);
+          read_value[SC_OFFSET_LSB+:2] = rx_offset_shadow[rx_sc_index];
+        end
         SC_SCI_L: read_value = rx_sc_shadow[rx_sc_index].sci[31:0];
         SC_SCI_H: read_value = rx_sc_shadow[rx_sc_index].sci[63:32];
         default:  hit = 1'b0;
@@ -182,7 +187,7 @@ module ul_csr_sa
   // Refuse the unused encodings of the offset and validateFrames
   always_comb begin
     refuse = 1'b0;
-    if (acc_write && in_tx_sc && (sc_word == SC_CTRL)) begin
+    if (acc_write && (in_tx_sc || in_rx_sc) && (sc_word == SC_CTRL)) begin
       refuse = (merged[SC_OFFSET_LSB+:2] == 2'd3);
     end else if (acc_write && (acc_addr == REG_RX_SECY_CTRL)) begin
       refuse = (merged[SECY_VALIDATE_LSB+:2] == 2'd3);
@@ -208,11 +213,12 @@ module ul_csr_sa
       tx_sc_shadow <= '{default: TX_SC_RESET};
       tx_sa_shadow <= '{default: SA_RESET};
       rx_sc_shadow <= '{default: RX_SC_RESET};
+      rx_offset_shadow <= '{default: OFFSET_0};
       rx_sa_shadow <= '{default: SA_RESET};
-      tx_sc_dirty  <= '0;
-      tx_sa_dirty  <= '0;
-      rx_sc_dirty  <= '0;
-      rx_sa_dirty  <= '0;
+      tx_sc_dirty <= '0;
+      tx_sa_dirty <= '0;
+      rx_sc_dirty <= '0;
+      rx_sa_dirty <= '0;
     end else if (commit_now) begin
       tx_sc_dirty <= '0;
       tx_sa_dirty <= '0;
@@ -238,7 +244,10 @@ module ul_csr_sa
       end else if (in_rx_sc) begin
         rx_sc_dirty[rx_sc_index] <= 1'b1;
         unique case (sc_word)
-          SC_CTRL:  rx_sc_shadow[rx_sc_index].enable <= merged[SC_ENABLE];
+          SC_CTRL: begin
+            rx_sc_shadow[rx_sc_index].enable <= merged[SC_ENABLE];
+            rx_offset_shadow[rx_sc_index]    <= conf_offset_e'(merged[SC_OFFSET_LSB+:2]);
+          end
           SC_SCI_L: rx_sc_shadow[rx_sc_index].sci[31:0] <= merged;
           SC_SCI_H: rx_sc_shadow[rx_sc_index].sci[63:32] <= merged;
           default:  ;
@@ -261,6 +270,7 @@ module ul_csr_sa
       tx_sc_active <= '{default: TX_SC_RESET};
       tx_sa_active <= '{default: TX_SA_RESET};
       rx_sc_active <= '{default: RX_SC_RESET};
+      rx_offset_active <= '{default: OFFSET_0};
       rx_sa_active <= '{default: RX_SA_RESET};
     end else if (commit_now) begin
       for (int s = 0; s < TX_SCS; s++) begin
@@ -276,7 +286,8 @@ module ul_csr_sa
       end
       for (int s = 0; s < RX_SCS; s++) begin
         if (rx_sc_dirty[s]) begin
-          rx_sc_active[s] <= rx_sc_shadow[s];
+          rx_sc_active[s]     <= rx_sc_shadow[s];
+          rx_offset_active[s] <= rx_offset_shadow[s];
         end
       end
       for (int k = 0; k < RX_SAS; k++) begin
@@ -345,6 +356,7 @@ module ul_csr_sa
   assign cfg.tx_sa           = tx_sa_active;
   assign cfg.rx_sc           = rx_sc_active;
   assign cfg.rx_sa           = rx_sa_active;
+  assign cfg.rx_conf_offset  = rx_offset_active;
   assign cfg.validate_frames = validate_frames;
   assign cfg.replay_protect  = replay_protect;
   assign cfg.replay_window   = replay_window;

@@ -627,7 +627,7 @@ module tb_csr;
       add(16'h2100 + 16'(4 * k), 32'h0, ACC_RW, 32'h0000_0031, $sformatf("TX_SA_%0d", k));
     end
     for (int s = 0; s < RX_SCS; s++) begin
-      add(16'h2200 + 16'(16 * s), 32'h0, ACC_RW, 32'h0000_0001, $sformatf("RX_SC_CTRL_%0d", s));
+      add(16'h2200 + 16'(16 * s), 32'h0, ACC_LIVE, '0, $sformatf("RX_SC_CTRL_%0d", s));
       add(16'h2204 + 16'(16 * s), 32'h0, ACC_RW, 32'hFFFF_FFFF, $sformatf("RX_SC_SCI_L_%0d", s));
       add(16'h2208 + 16'(16 * s), 32'h0, ACC_RW, 32'hFFFF_FFFF, $sformatf("RX_SC_SCI_H_%0d", s));
     end
@@ -858,8 +858,10 @@ module tb_csr;
     write_ok(16'h2004, 32'h0A0B_0C0D);
     write_ok(16'h2008, 32'h0102_0304);
     write_ok(16'h2010, 32'h0000_0001);
-    write_ok(16'h2210, 32'h1);
+    write_ok(16'h2210, 32'h0000_0201);
+    write_expect(16'h2220, 32'h0000_0301, AXI_RESP_SLVERR);
     write_ok(16'h2214, 32'hCAFE_F00D);
+    read_expect(16'h2210, 32'h0000_0201, "RX_SC_CTRL_1 shadow");
     read_expect(16'h2000, 32'h0000_014F, "TX_SC_CTRL_0 shadow");
     check_value("active TX SC 0 before commit", cfg.tx_sc[0], '0);
 
@@ -873,6 +875,8 @@ module tb_csr;
     check_value("TX SC 0 SCI", cfg.tx_sc[0].sci, 64'h0102_0304_0A0B_0C0D);
     check_value("TX SC 1 enable", cfg.tx_sc[1].enable, 1);
     check_value("RX SC 1 SCI", cfg.rx_sc[1].sci, 64'h0000_0000_CAFE_F00D);
+    check_value("RX SC 1 offset", cfg.rx_conf_offset[1], OFFSET_50);
+    check_value("RX SC 2 offset", cfg.rx_conf_offset[2], OFFSET_0);
 
     // Force a clean entry to differ from its shadow, then commit another entry
     $display("[%0d] only dirty entries are copied", cycle);
