@@ -21,3 +21,28 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ul_axi_arb.sv" -match "*w_order_leve
 lint_off -rule UNUSEDSIGNAL -file "*rtl/phc/ul_phc.sv" -match "*capture_in*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ul_cfg_if.sv" -match "*'phc_ctrl'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ul_cfg_if.sv" -match "*'phc_per_*"
+
+// The gate-list engine and the credit-based shapers are not built yet, so the gate-list
+// admin values, the list read port and the shaper settings have no reader.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ul_cfg_if.sv" -match "*'gcl_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ul_cfg_if.sv" -match "*'cbs_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ul_cfg_if.sv" -match "*'qbv_enable'*"
+
+// The counters are not built yet, so the counter address has no reader.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ul_cfg_if.sv" -match "*'cnt_rd_addr'*"
+
+// Receive frames in flight are checked by generation number, so no unit needs the
+// commit strobe itself.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ul_cfg_if.sv" -match "*'sa_commit'*"
+
+// The time bus carries both formats and both change strobes for every user, and no
+// unit needs all of them.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ul_time_if.sv" -match "*'now_flat'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ul_time_if.sv" -match "*'ahead_ptp'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ul_time_if.sv" -match "*'now_changed'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ul_time_if.sv" -match "*'ahead_changed'*"
+
+// The transmit client keeps its own context order because its keystream latency is fixed,
+// and the page store streams a frame the same way for either start lane.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ul_ks_if.sv" -match "*'ks_ctx'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/ul_head_if.sv" -match "*'cmd_lane4'*"
