@@ -51,6 +51,7 @@ module tb_txdma;
 
   // Test knobs
   string                   test_name;
+  string                   report_name;
   int unsigned             frame_total;
   int unsigned             lat_min;
   int unsigned             lat_max;
@@ -150,6 +151,7 @@ module tb_txdma;
   // Choose the test
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "inline";
+    if (!$value$plusargs("test_name=%s", report_name)) report_name = test_name;
     if (!$value$plusargs("frames=%d", frame_total)) frame_total = 400;
     lat_min = 78;
     lat_max = 390;
@@ -1171,7 +1173,7 @@ module tb_txdma;
 
     report();
     if (errors == 0) begin
-      $display("TEST PASSED %s", test_name);
+      $display("TEST PASSED %s", report_name);
     end else begin
       $display("[tb_txdma] %0d failures", errors);
     end

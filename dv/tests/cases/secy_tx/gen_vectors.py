@@ -155,7 +155,7 @@ class Test:
 
     @staticmethod
     def sa_line(sa):
-        return (f"sa {sa.slot} {sa.suite} {sa.key.hex():0<64} {sa.ssci:08x} "
+        return (f"sa {sa.slot} {sa.suite} {sa.key.hex():0>64} {sa.ssci:08x} "
                 f"{sa.salt.hex()} {sa.init_pn:016x}")
 
 
