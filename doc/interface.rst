@@ -234,7 +234,7 @@ The clock keeps PTP time (48-bit seconds, 30-bit nanoseconds, 32-bit fraction of
    * - 0x0100
      - TIME_FRAC
      - RO
-     - Reading this register takes a snapshot of time now and returns its fraction.
+     - Reading this register takes a snapshot of time now and returns its fraction. The snapshot is time now of the cycle after the one in which the read's address handshake completes.
    * - 0x0104
      - TIME_NS
      - RO
@@ -887,6 +887,9 @@ Launch times and gate-list base times are accepted only with seconds below 2^33 
 
 Time now and time ahead
 ~~~~~~~~~~~~~~~~~~~~~~~
+
+Cycles are counted from the hard reset. Cycle 0 is the first cycle in which ``rst_n`` is high. Time now is zero in cycles 0, 1 and 2, and in cycle c from then on it is (c - 2) times the nominal increment until the first adjustment, in both formats. Time ahead is A times the nominal increment in cycles 0, 1 and 2 and (c - 2 + A) times it from then on.
+
 
 The clock keeps two copies. Time now is what software reads and what every timestamp uses. Time ahead runs exactly A = TX_LATENCY + SCHED_DEPTH cycles ahead of time now, so the value of time ahead in cycle t equals the value of time now in cycle t + A. The scheduler and the gate-list cycle timer use time ahead.
 
