@@ -835,7 +835,7 @@ Receive completion record
    * - 0x06
      - 1
      - VERDICT
-     - 0 OK, 1 UNCHECKED, 2 DELAYED, 4 INVALID, 5 NOT_VALID, 7 UNUSED_SA, 8 NOT_USING_SA, 9 UNTAGGED.
+     - 0 OK, 1 UNCHECKED, 2 DELAYED, 4 INVALID, 6 NO_SA (unknown SCI), 7 UNUSED_SA (SA not in use), 9 UNTAGGED.
    * - 0x07
      - 1
      - FLAGS
@@ -1034,10 +1034,14 @@ The checks are made in this order, and the first that applies decides the frame.
      - Discard, BadTag
      - Discard, BadTag
      - Discard, BadTag
-   * - Unknown SCI or no SA in use for the AN (also an SA replaced in flight)
-     - Discard, NoSA
-     - Discard if C = 1, NoSA, else deliver UNUSED_SA
-     - Discard if C = 1, NoSA, else deliver UNUSED_SA
+   * - Unknown SCI
+     - Discard, NoSCI
+     - Discard if C = 1, NoSCI, else deliver NO_SA
+     - Discard if C = 1, NoSCI, else deliver NO_SA
+   * - No SA in use for the AN, or the SA entry changed while the frame was in flight
+     - Discard, NotUsingSA
+     - Discard if C = 1, NotUsingSA, else deliver UNUSED_SA
+     - Discard if C = 1, NotUsingSA, else deliver UNUSED_SA
    * - Disabled mode
      - 
      - 
@@ -1059,4 +1063,8 @@ The checks are made in this order, and the first that applies decides the frame.
      - Deliver, OK
      - 
 
-The Late test comes before the ICV result, so a replayed frame with a bad ICV counts as Late. A frame that starts while the receive buffer or the record queue lacks room for a maximum-length frame is discarded whole and counted as Overrun.
+The Late test comes before the ICV result, so a replayed frame with a bad ICV counts as Late. A recovered XPN beyond 2^64 - 1 counts as Late. A frame without an SCI in its SecTAG (SC = 0) belongs to the lowest-numbered enabled receive SC. Any change to an SA's entry while its frames are in flight (detected through the generation number and a per-frame flag that is checked every cycle, so a generation that wraps around is still seen) makes those frames frames with no usable SA.
+
+For the XPN suites the commit can differ from a one-frame-at-a-time receiver in one case. A frame is parsed, and its upper PN half recovered, while earlier frames are still in flight. If an earlier frame then moves the lowest acceptable PN across a 2^32 boundary, the later frame was decrypted with the old upper half. The commit sees the different recovered half and treats the frame as having a bad ICV, where a one-frame-at-a-time receiver would have accepted it. This needs PNs that jump by nearly 2^32 between frames in flight, which a conforming transmitter never sends. The Murphi model of the receive pipeline found this case.
+
+The receive MAC ends a frame longer than 2,040 bytes with a length error. A frame cut off by RX_ENABLE or by the counter sweep ends with a code error and is discarded. A frame that starts while the receive buffer or the record queue lacks room for a maximum-length frame is discarded whole, counted as Overrun and sets IRQ_RX_CAUSE[3]. It gets no record.
