@@ -43,7 +43,11 @@ def run_row(row, args):
         lines = handle.read().split("\n")
     index = int(line) - 1
     if index >= len(lines) or lines[index] != old:
-        return row, "error", "line is gone or changed"
+        # Follow the line when edits above it moved it, as long as its text is unique
+        matches = [number for number, text in enumerate(lines) if text == old]
+        if len(matches) != 1:
+            return row, "error", "line is gone or changed"
+        index = matches[0]
     lines[index] = new
     with open(target, "w") as handle:
         handle.write("\n".join(lines))
