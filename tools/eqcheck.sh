@@ -34,6 +34,14 @@ done
 work="$synth_dir/eq"
 mkdir -p "$work/in"
 cp "$synth_dir/$top.v" "$work/in/net.v"
+
+# Take the inner stages of the same synthesis run as hints
+if [ ! -d "$synth_dir/stages" ]; then
+  echo "eqcheck: missing $synth_dir/stages, synthesize with the stages kept"
+  exit 1
+fi
+rm -rf "$work/in/st"
+cp -r "$synth_dir/stages" "$work/in/st"
 gatesyn ref --top "$top" "${lib_args[@]}" -o "$work/in/ref.v" --findings "$work/in/findings.txt" \
   "${sources[@]}" >"$work/ref.log" 2>&1 || { cat "$work/ref.log"; exit 1; }
 
@@ -51,6 +59,7 @@ coarse_cells: true
 clock: ['clk']
 reset: {rst_n: 0}
 reset_cycles: 2
+hints: ['in/st']
 report_json: 'report.json'
 budget_wall_s: 1800
 JOB
