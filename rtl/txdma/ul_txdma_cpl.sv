@@ -74,6 +74,10 @@ module ul_txdma_cpl
   logic    [ PAGE_RECS_W-1:0] page_index;
   logic    [     BURST_W-1:0] burst;
   logic                       boundary_cut;
+  logic    [     BURST_W-1:0] wrap_limit;
+  logic    [     BURST_W-1:0] page_limit;
+  logic    [     BURST_W-1:0] bound;
+  logic                       wrap_next;
   logic    [            15:0] wait_cycles;
   logic                       flush;
   logic                       wid_found;
@@ -144,21 +148,24 @@ module ul_txdma_cpl
     to_wrap = ring_size - issue_index;
     page_index = ring_base[REC_ADDR_SHIFT+:PAGE_RECS_W] + issue_index[PAGE_RECS_W-1:0];
     to_page = (PAGE_RECS_W + 1)'(1 << PAGE_RECS_W) - {1'b0, page_index};
-    burst = BURST_W'(CPL_BURST_MAX);
-    boundary_cut = 1'b0;
-    if (to_wrap < RING_IDX_W'(burst)) begin
-      burst = BURST_W'(to_wrap);
-      boundary_cut = 1'b1;
-    end
-    if (to_page < (PAGE_RECS_W + 1)'(burst)) begin
-      burst = BURST_W'(to_page);
-      boundary_cut = 1'b1;
-    end
-    if (fifo_level < FIFO_LEVEL_W'(burst)) begin
+
+    // Clamp the wrap and page limits in parallel to keep the compares off a chain
+    wrap_limit = (to_wrap < RING_IDX_W'(CPL_BURST_MAX))
+               ? BURST_W'(to_wrap) : BURST_W'(CPL_BURST_MAX);
+    page_limit = (to_page < (PAGE_RECS_W + 1)'(CPL_BURST_MAX))
+               ? BURST_W'(to_page) : BURST_W'(CPL_BURST_MAX);
+    bound = (page_limit < wrap_limit) ? page_limit : wrap_limit;
+
+    burst = bound;
+    boundary_cut = (bound != BURST_W'(CPL_BURST_MAX));
+    if (fifo_level < FIFO_LEVEL_W'(bound)) begin
       burst = BURST_W'(fifo_level);
       boundary_cut = 1'b0;
     end
   end
+
+  // Wrap when the burst reaches the end, taken from to_wrap to avoid a second add
+  assign wrap_next = (RING_IDX_W'(burst) == to_wrap);
 
   // Pick the lowest free write ID
   always_comb begin
@@ -217,8 +224,7 @@ module ul_txdma_cpl
                                   issue_index, {REC_ADDR_SHIFT{1'b0}}};
         aw_len_q <= AXI_LEN_W'({burst, 1'b0} - 1'b1);
         w_beats_last <= BEAT_INDEX_W'({burst, 1'b0} - 1'b1);
-        issue_index <= (issue_index + RING_IDX_W'(burst) == ring_size)
-                     ? '0 : issue_index + RING_IDX_W'(burst);
+        issue_index <= wrap_next ? '0 : issue_index + RING_IDX_W'(burst);
       end
     end
   end

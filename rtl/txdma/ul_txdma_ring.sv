@@ -93,6 +93,9 @@ module ul_txdma_ring
         logic [      RING_IDX_W-1:0] to_end;
         logic [    PAGE_ENTRIES_W:0] to_page;
         logic [  PAGE_ENTRIES_W-1:0] page_entry;
+        logic [PF_ENTRY_COUNT_W-1:0] posted_limit;
+        logic [PF_ENTRY_COUNT_W-1:0] end_limit;
+        logic [PF_ENTRY_COUNT_W-1:0] page_limit;
         logic [PF_ENTRY_COUNT_W-1:0] count;
 
         posted = (ring_tail[r] >= fetch_index[r])
@@ -103,15 +106,21 @@ module ul_txdma_ring
                    + fetch_index[r][PAGE_ENTRIES_W-1:0];
         to_page = (PAGE_ENTRIES_W + 1)'(1 << PAGE_ENTRIES_W) - {1'b0, page_entry};
 
-        count = PF_ENTRY_COUNT_W'(PF_BLOCK_ENTRIES);
-        if (posted < RING_IDX_W'(count)) begin
-          count = PF_ENTRY_COUNT_W'(posted);
+        // Clamp each limit to a block in parallel, then take the smallest.
+        // A chain of wide compares against the running count missed the clock.
+        posted_limit = (posted < RING_IDX_W'(PF_BLOCK_ENTRIES))
+                     ? PF_ENTRY_COUNT_W'(posted) : PF_ENTRY_COUNT_W'(PF_BLOCK_ENTRIES);
+        end_limit = (to_end < RING_IDX_W'(PF_BLOCK_ENTRIES))
+                  ? PF_ENTRY_COUNT_W'(to_end) : PF_ENTRY_COUNT_W'(PF_BLOCK_ENTRIES);
+        page_limit = (to_page < (PAGE_ENTRIES_W + 1)'(PF_BLOCK_ENTRIES))
+                   ? PF_ENTRY_COUNT_W'(to_page) : PF_ENTRY_COUNT_W'(PF_BLOCK_ENTRIES);
+
+        count = posted_limit;
+        if (end_limit < count) begin
+          count = end_limit;
         end
-        if (to_end < RING_IDX_W'(count)) begin
-          count = PF_ENTRY_COUNT_W'(to_end);
-        end
-        if (to_page < (PAGE_ENTRIES_W + 1)'(count)) begin
-          count = PF_ENTRY_COUNT_W'(to_page);
+        if (page_limit < count) begin
+          count = page_limit;
         end
 
         cand_work[r] <= ring_enable[r] && (posted != '0) && (fetch_index[r] < ring_size[r])
