@@ -8,7 +8,7 @@ import shutil
 import subprocess
 import sys
 
-COPY = ["rtl", "dv", "tools", "Makefile"]
+COPY = ["rtl", "dv", "include", "tools", "Makefile"]
 BUILD_FAILED = 3
 
 
