@@ -1,5 +1,6 @@
 rtl/secy_rx/ul_secy_rx_pkg.sv
 rtl/secy_rx/ul_secy_rx_pn.sv
+rtl/secy_rx/ul_secy_rx_ram_fifo.sv
 rtl/secy_rx/ul_secy_rx_parse.sv
 rtl/secy_rx/ul_secy_rx_crypto.sv
 rtl/secy_rx/ul_secy_rx_dec.sv

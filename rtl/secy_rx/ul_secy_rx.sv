@@ -17,7 +17,7 @@ module ul_secy_rx
   localparam int unsigned WORD_DEPTH = 64;
   localparam int unsigned GH_DEPTH = 16;
   localparam int unsigned TAG_DEPTH = 8;
-  localparam int unsigned REC_DEPTH = 32;
+  localparam int unsigned REC_DEPTH = RXREC_DEPTH;
   localparam int unsigned FRAME_LINES = 64;
   localparam int unsigned REC_W = $bits(rx_rec_t);
   localparam int unsigned GH_W = $bits(gh_block_t);
@@ -119,7 +119,7 @@ module ul_secy_rx
   logic [$clog2(WORD_DEPTH+1)-1:0] word_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  ul_fifo #(
+  ul_secy_rx_ram_fifo #(
     .WIDTH (WORD_W),
     .DEPTH (WORD_DEPTH)
   ) u_delay (
@@ -470,7 +470,7 @@ module ul_secy_rx
   // Records
   logic [REC_W-1:0] rec_bits;
 
-  ul_fifo #(
+  ul_secy_rx_ram_fifo #(
     .WIDTH (REC_W),
     .DEPTH (REC_DEPTH)
   ) u_rec_fifo (

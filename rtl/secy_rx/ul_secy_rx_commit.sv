@@ -154,7 +154,8 @@ module ul_secy_rx_commit
   assign strict = validate_frames == VALIDATE_STRICT;
   assign usable_now = frame.usable && !frame_stale && sa_in_use && sa_generation == frame.generation;
   // A PN recovered differently now than for the IV fails, as one-at-a-time processing would
-  assign icv_ok = icv_match && check_full == frame.full_pn;
+  // A frame parsed in Disabled mode never reached the engine, so a mode change in flight fails it
+  assign icv_ok = frame.crypto && icv_match && check_full == frame.full_pn;
 
   always_comb begin
     valid_frame = 1'b0;
@@ -172,11 +173,12 @@ module ul_secy_rx_commit
     end else if (!frame.sc_hit) begin
       verdict = RX_V_NO_SA;
       discard = strict || frame.tci_c;
-    end else if (validate_frames == VALIDATE_DISABLED && !frame.tci_c) begin
-      verdict = RX_V_UNCHECKED;
     end else if (!usable_now) begin
       verdict = (strict || frame.tci_c) ? RX_V_NOT_USING_SA : RX_V_UNUSED_SA;
       discard = strict || frame.tci_c;
+    end else if (validate_frames == VALIDATE_DISABLED) begin
+      verdict = frame.tci_c ? RX_V_NOT_VALID : RX_V_UNCHECKED;
+      discard = frame.tci_c;
     end else if (check_late) begin
       verdict = RX_V_LATE;
       discard = 1'b1;

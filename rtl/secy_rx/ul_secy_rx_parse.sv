@@ -294,7 +294,7 @@ module ul_secy_rx_parse
       s2.ctx <= 1'b0;
       s2.crypto_index <= '0;
       s2.full_pn <= pn_rd_value;
-      s2_check <= validate_frames != VALIDATE_DISABLED || s1_tci[2];
+      s2_check <= validate_frames != VALIDATE_DISABLED;
     end
   end
 

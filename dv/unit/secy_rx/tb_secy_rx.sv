@@ -102,6 +102,7 @@ module tb_secy_rx;
   int unsigned frames_sent = 0;
   bit          input_done = 1'b0;
   bit          line_rate = 1'b0;
+  bit          record_hold = 1'b0;
   int unsigned overruns = 0;
 
   always @(posedge clk) begin
@@ -228,6 +229,23 @@ module tb_secy_rx;
         void'($sscanf(line, "%s %d", kind, on));
         line_rate = on[0];
         $display("[%0t] line rate %0d", $time, on);
+      end else if (kind == "R") begin
+        int on;
+        void'($sscanf(line, "%s %d", kind, on));
+        if (!on[0]) begin
+          // Check that every frame sent so far waits in the record queue
+          wait (dut.frame_count == '0);
+          // The commit pushes the last record a few cycles after its frame leaves the table
+          repeat (8) @(negedge clk);
+          $display("[%0t] record queue holds %0d records", $time, dut.rec_level);
+          if (int'(dut.rec_level) != expected.size()) begin
+            $error("record queue holds %0d records, %0d frames outstanding", dut.rec_level,
+                   expected.size());
+            errors++;
+          end
+        end
+        record_hold = on[0];
+        $display("[%0t] record hold %0d", $time, on);
       end else if (kind == "F") begin
         int length;
         string text;
@@ -281,7 +299,7 @@ module tb_secy_rx;
     forever begin
       @(negedge clk);
       rx_buffer.free_valid = 1'b0;
-      rx_buffer.rec_ready = $urandom_range(0, 7) != 0;
+      rx_buffer.rec_ready = !record_hold && $urandom_range(0, 7) != 0;
       @(posedge clk);
       if (rx_buffer.rec_valid && rx_buffer.rec_ready) begin
         rec = rx_buffer.rec;

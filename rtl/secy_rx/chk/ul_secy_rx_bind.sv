@@ -41,3 +41,22 @@ bind ul_secy_rx_commit ul_secy_rx_pn_chk u_pn_chk (
   .full_pn        (full_pn),
   .late           (late_raw)
 );
+
+bind ul_secy_rx_ram_fifo ul_secy_rx_ram_fifo_chk #(
+  .WIDTH (WIDTH),
+  .DEPTH (DEPTH)
+) u_ram_fifo_chk (
+  .clk            (clk),
+  .rst_n          (rst_n),
+  .clear          (clear),
+  .in_ready       (in_ready),
+  .out_valid      (out_valid),
+  .out_ready      (out_ready),
+  .out_data       (out_data),
+  .level          (level),
+  .stored         (stored),
+  .reading        (reading),
+  .bypass         (bypass),
+  .stage_in_valid (stage_in_valid),
+  .stage_in_ready (stage_in_ready)
+);

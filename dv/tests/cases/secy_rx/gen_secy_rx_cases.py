@@ -82,12 +82,16 @@ class Model:
 
     # Frame builder
     def frame(self, sa, sc, an, pn, length, rng, sci_mode="explicit", encrypt=True,
-              bad_icv=False, sender_key=None, stale=False, ethertype=None, parse_next=0):
+              bad_icv=False, sender_key=None, stale=False, ethertype=None, parse_next=0,
+              foreign_sci=None):
         # A zero PN field is malformed, so the lower half is never zero here
         if pn & 0xFFFFFFFF == 0:
             pn += 1
         sci, offset_code = self.scs[sc]
         offset = OFFSETS[offset_code]
+        # An SCI that no receive SC holds takes the unknown-SCI rule
+        if foreign_sci is not None:
+            sci = foreign_sci
         da = rng.randbytes(6)
         if sci_mode == "implicit_es":
             src = sci.to_bytes(8, "big")[:6]
@@ -128,7 +132,7 @@ class Model:
         prior = self.last_next if parse_next is None else None
         self.last_next = sa.next_pn
         verdict, discard = self.receive(sa, sc, an, pn, encrypt, bad_icv or sender_key is not None,
-                                        stale, prior)
+                                        stale, prior, foreign_sci is None)
         self.emit(f"F {len(wire)} {wire.hex()}")
         self.emit(f"E {verdict} {discard} {len(delivered)} {delivered.hex() if not discard else '-'}")
 
@@ -140,13 +144,15 @@ class Model:
                   f"{data.hex() if not strict else '-'}")
 
     # 802.1AE receive rules for one frame, in arrival order
-    def receive(self, sa, sc, an, pn, encrypt, icv_bad, stale, parse_next=None):
+    def receive(self, sa, sc, an, pn, encrypt, icv_bad, stale, parse_next=None, sc_known=True):
         c_bit = encrypt
         strict = self.validate == STRICT
-        if self.validate == DISABLED and not c_bit:
-            return V["UNCHECKED"], 0
+        if not sc_known:
+            return V["NO_SA"], int(strict or c_bit)
         if sa is None or not sa.in_use or stale:
             return (V["NOT_USING_SA"], 1) if (strict or c_bit) else (V["UNUSED_SA"], 0)
+        if self.validate == DISABLED:
+            return (V["NOT_VALID"], 1) if c_bit else (V["UNCHECKED"], 0)
         lowest = max(sa.next_pn - self.window, 1)
         if sa.xpn():
             full = recover(lowest, pn & 0xFFFFFFFF)
@@ -207,19 +213,33 @@ def build(seed):
     for step in range(6):
         model.frame(sa, 2, 1, sa.next_pn + 1, 100, rng)
 
-    # No SA on AN 2, in Strict and Check
+    # Offset 50 beyond the user data, and exactly at its end, with an explicit SCI
+    for length in (92, 93, 110):
+        model.frame(sas[2], 2, 1, sas[2].next_pn, length, rng)
+
+    # No SA on AN 2, and an SCI that no SC holds, in Strict and Check
     ghost = Sa(rng, 0, 2, SUITE_128)
     ghost.in_use = False
+    stranger = rng.getrandbits(64) | 1
     model.frame(ghost, 0, 2, 5, 100, rng)
+    model.frame(sas[0], 0, 1, 5, 100, rng, foreign_sci=stranger)
     model.set_cfg(CHECK, 1, 4)
     model.frame(ghost, 0, 2, 5, 100, rng, encrypt=False)
+    model.frame(sas[0], 0, 1, 5, 100, rng, foreign_sci=stranger)
+    model.frame(sas[0], 0, 1, 5, 100, rng, encrypt=False, foreign_sci=stranger)
     model.frame(sas[1], 1, 1, sas[1].next_pn, 150, rng, encrypt=False, bad_icv=True)
     model.frame(sas[1], 1, 1, sas[1].next_pn, 150, rng, bad_icv=True)
     model.frame(sas[1], 1, 1, sas[1].next_pn - 3, 150, rng)
     model.plain_frame(80, rng)
+    # Disabled: C = 0 unchecked, C = 1 not valid, SA and SCI rules still first
     model.set_cfg(DISABLED, 1, 0)
     model.frame(sas[1], 1, 1, 3, 150, rng, encrypt=False, bad_icv=True)
     model.frame(sas[1], 1, 1, sas[1].next_pn, 150, rng)
+    model.frame(ghost, 0, 2, 5, 100, rng, encrypt=False)
+    model.frame(ghost, 0, 2, 5, 100, rng)
+    model.frame(sas[0], 0, 1, 5, 100, rng, encrypt=False, foreign_sci=stranger)
+    model.frame(sas[0], 0, 1, 5, 100, rng, foreign_sci=stranger)
+    model.frame(sas[2], 2, 1, sas[2].next_pn, 120, rng)
     model.set_cfg(STRICT, 1, 0)
 
     # Generation changes while a frame is in flight, once away and back again, so that only
@@ -253,6 +273,21 @@ def build(seed):
         sa = sas[sc]
         model.frame(sa, sc, 1, sa.next_pn, 60, rng)
     lines.append("B 0")
+
+    # Hold the records back at line rate until 200 wait in the queue, then drain it
+    model.set_cfg(STRICT, 1, 0)
+    lines.append("R 1")
+    lines.append("B 1")
+    for i in range(200):
+        sc = i % 4
+        sa = sas[sc]
+        model.frame(sa, sc, 1, sa.next_pn, 60 + rng.randrange(0, 3) * 20, rng)
+    lines.append("B 0")
+    lines.append("R 0")
+    for i in range(40):
+        sc = i % 4
+        sa = sas[sc]
+        model.frame(sa, sc, 1, sa.next_pn, rng.randrange(60, 300), rng)
     return lines
 
 
