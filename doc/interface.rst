@@ -1063,8 +1063,8 @@ The checks are made in this order, and the first that applies decides the frame.
      - Deliver, OK
      - 
 
-The Late test comes before the ICV result, so a replayed frame with a bad ICV counts as Late. A recovered XPN beyond 2^64 - 1 counts as Late. A frame without an SCI in its SecTAG (SC = 0) belongs to the lowest-numbered enabled receive SC. Any change to an SA's entry while its frames are in flight (detected through the generation number and a per-frame flag that is checked every cycle, so a generation that wraps around is still seen) makes those frames frames with no usable SA.
+The Late test comes before the ICV result, so a replayed frame with a bad ICV counts as Late. A recovered XPN beyond 2^64 - 1 counts as Late. A frame without an SCI in its SecTAG (SC = 0) and with ES = 1 has the SCI made of its source address and port number 1. With ES = 0 it belongs to the lowest-numbered enabled receive SC. A frame is decided by the validateFrames mode in force when it is parsed and the mode in force when it commits: a frame parsed in Disabled mode and committed in Check or Strict mode counts as having a bad ICV, and a frame committed in Disabled mode follows the Disabled row. Any change to an SA's entry while its frames are in flight (detected through the generation number and a per-frame flag that is checked every cycle, so a generation that wraps around is still seen) makes those frames frames with no usable SA.
 
 For the XPN suites the commit can differ from a one-frame-at-a-time receiver in one case. A frame is parsed, and its upper PN half recovered, while earlier frames are still in flight. If an earlier frame then moves the lowest acceptable PN across a 2^32 boundary, the later frame was decrypted with the old upper half. The commit sees the different recovered half and treats the frame as having a bad ICV, where a one-frame-at-a-time receiver would have accepted it. This needs PNs that jump by nearly 2^32 between frames in flight, which a conforming transmitter never sends. The Murphi model of the receive pipeline found this case.
 
-The receive MAC ends a frame longer than 2,040 bytes with a length error. A frame cut off by RX_ENABLE or by the counter sweep ends with a code error and is discarded. A frame that starts while the receive buffer or the record queue lacks room for a maximum-length frame is discarded whole, counted as Overrun and sets IRQ_RX_CAUSE[3]. It gets no record.
+The receive MAC ends a frame longer than 2,040 bytes, FCS included, with a length error. A frame cut off by RX_ENABLE or by the counter sweep ends with a code error and is discarded. A frame that starts while the receive buffer or the record queue lacks room for a maximum-length frame is discarded whole, counted as Overrun and sets IRQ_RX_CAUSE[3]. It gets no record.
