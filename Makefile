@@ -20,7 +20,7 @@ PYTHON ?= python3
 # Run every list line, or one test with TEST=name [SEED=n]
 ifeq ($(SIM),verilator)
   ifeq ($(TEST),)
-    TEST_SELECT = --first-per-testbench
+    TEST_SELECT = --lists dv/tests/verilator.list
   endif
 endif
 ifneq ($(TEST),)
