@@ -39,6 +39,15 @@ module tb_phc;
   phc_model ahead_model;
   logic [95:0] ahead_history[$];
 
+  // Cycle counting from the release of reset, and the cycles in which an adjustment lands
+  localparam longint RESET_CHECK_CYCLES = 40;
+  longint reset_cycle;
+  bit ahead_landing[longint];
+  bit now_landing[longint];
+  bit ahead_pulse_due[longint];
+  bit now_pulse_due[longint];
+  int unsigned early_checks;
+
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
@@ -97,6 +106,81 @@ module tb_phc;
     end
   end
 
+  // Check time now and time ahead from the release of reset, before any adjustment
+  function automatic void check_after_reset(longint since_reset);
+    logic [127:0] now_total;
+    logic [127:0] ahead_total;
+    now_total = (since_reset <= 2) ? '0 : 128'(since_reset - 2) * 128'(NOMINAL);
+    ahead_total = (since_reset <= 2) ? 128'(AHEAD_CYCLES) * 128'(NOMINAL)
+                                     : 128'(since_reset - 2 + AHEAD_CYCLES) * 128'(NOMINAL);
+    early_checks++;
+    if (time_bus.now_flat !== now_total[95:0]) begin
+      $error("cycle %0d after reset: now flat %0d.%08h, specified %0d.%08h", since_reset,
+             time_bus.now_flat.ns, time_bus.now_flat.frac, now_total[95:32], now_total[31:0]);
+      errors++;
+    end
+    if (time_bus.now_ptp !== {48'(now_total[95:32] / 128'(NS_PER_SEC)),
+                              30'(now_total[95:32] % 128'(NS_PER_SEC)), now_total[31:0]}) begin
+      $error("cycle %0d after reset: now PTP %0d s %0d ns, specified %0d ns", since_reset,
+             time_bus.now_ptp.sec, time_bus.now_ptp.ns, now_total[95:32]);
+      errors++;
+    end
+    if (time_bus.ahead_flat !== ahead_total[95:0]) begin
+      $error("cycle %0d after reset: ahead flat %0d.%08h, specified %0d.%08h", since_reset,
+             time_bus.ahead_flat.ns, time_bus.ahead_flat.frac, ahead_total[95:32],
+             ahead_total[31:0]);
+      errors++;
+    end
+    if (time_bus.ahead_ptp !== {48'(ahead_total[95:32] / 128'(NS_PER_SEC)),
+                                30'(ahead_total[95:32] % 128'(NS_PER_SEC)), ahead_total[31:0]}) begin
+      $error("cycle %0d after reset: ahead PTP %0d s %0d ns, specified %0d ns", since_reset,
+             time_bus.ahead_ptp.sec, time_bus.ahead_ptp.ns, ahead_total[95:32]);
+      errors++;
+    end
+    if (time_bus.now_incr !== INCR_W'(NOMINAL) || time_bus.ahead_incr !== INCR_W'(NOMINAL)) begin
+      $error("cycle %0d after reset: increments %h and %h, specified the nominal %h", since_reset,
+             time_bus.now_incr, time_bus.ahead_incr, NOMINAL);
+      errors++;
+    end
+  endfunction
+
+  // Check the change pulses and the disabled outputs in every cycle out of reset
+  always @(negedge clk) begin
+    if (rst_n === 1'b1) begin
+      if (cycle - reset_cycle <= RESET_CHECK_CYCLES) begin
+        check_after_reset(cycle - reset_cycle);
+      end
+      if (time_bus.ahead_changed !== 1'b0 && !ahead_landing.exists(cycle)) begin
+        $error("cycle %0d: ahead_changed pulses with no adjustment reaching time ahead", cycle);
+        errors++;
+      end
+      if (time_bus.now_changed !== 1'b0 && !now_landing.exists(cycle)) begin
+        $error("cycle %0d: now_changed pulses with no adjustment reaching time now", cycle);
+        errors++;
+      end
+      if (ahead_pulse_due.exists(cycle) && time_bus.ahead_changed !== 1'b1) begin
+        $error("cycle %0d: no ahead_changed pulse for the step or rate change", cycle);
+        errors++;
+      end
+      if (now_pulse_due.exists(cycle) && time_bus.now_changed !== 1'b1) begin
+        $error("cycle %0d: no now_changed pulse for the step or rate change", cycle);
+        errors++;
+      end
+      if (!cfg.phc_ctrl[PHC_CTRL_PPS_EN] && pps_out !== 1'b0) begin
+        $error("cycle %0d: pps_out is %b while PPS_EN is 0", cycle, pps_out);
+        errors++;
+      end
+      for (int output_index = 0; output_index < 2; output_index++) begin
+        if (!cfg.phc_ctrl[PHC_CTRL_PER0_EN+output_index] && periodic_out[output_index] !== 1'b0)
+        begin
+          $error("cycle %0d: periodic_out[%0d] is %b while its enable is 0", cycle, output_index,
+                 periodic_out[output_index]);
+          errors++;
+        end
+      end
+    end
+  end
+
   task automatic clear_writes();
     cfg.phc_wr_adj  = 1'b0;
     cfg.phc_wr_incr = 1'b0;
@@ -142,6 +226,12 @@ module tb_phc;
     write_cycle = cycle + 1;
     now_model.schedule(command, write_cycle);
     ahead_model.schedule(command, write_cycle);
+    ahead_landing[write_cycle+AHEAD_LATENCY] = 1'b1;
+    now_landing[write_cycle+NOW_LATENCY] = 1'b1;
+    if (command.kind inside {KIND_STEP, KIND_RATE, KIND_INCR}) begin
+      ahead_pulse_due[write_cycle+AHEAD_LATENCY] = 1'b1;
+      now_pulse_due[write_cycle+NOW_LATENCY] = 1'b1;
+    end
     @(posedge clk);
     #1;
     clear_writes();
@@ -223,10 +313,14 @@ module tb_phc;
     now_model = new(NOW_LATENCY);
     ahead_model = new(AHEAD_LATENCY);
 
+    early_checks = 0;
+    reset_cycle = 0;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     #1;
     rst_n = 1'b1;
+    reset_cycle = cycle;
+    $display("cycle %0d: reset released, checking the clock against its reset values", cycle);
     run(40);
 
     // Start both models from the outputs once the pipelines are full
@@ -301,8 +395,9 @@ module tb_phc;
 
     run(100);
     checking = 1'b0;
-    $display("%0d cycles compared with the reference", checks);
-    if (errors == 0 && checks > 0) begin
+    $display("%0d cycles compared with the reference, %0d with the reset values", checks,
+             early_checks);
+    if (errors == 0 && checks > 0 && early_checks > RESET_CHECK_CYCLES) begin
       $display("TEST PASSED %s", test_name);
     end else begin
       $error("%0d errors", errors);

@@ -14,6 +14,7 @@ module tb_rxdma;
   localparam addr_t BUF_REGION_END = 40'h20_0000_0000;
   localparam int unsigned MACSEC_OVERHEAD = FCS_BYTES + SECTAG_BYTES + ICV_BYTES + PREAMBLE_BYTES + GAP_BYTES;
   localparam int unsigned BUFFER_LIMIT = 65536;
+  localparam longint QUIET_CYCLES = 4;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -95,6 +96,7 @@ module tb_rxdma;
   addr_t                    next_buffer;
   bit                       frame_byte       [          addr_t];
   longint                   reset_cycle;
+  longint                   release_cycle;
   bit                       host_run;
   int                       consume_wait;
   int                       delivered;
@@ -397,6 +399,15 @@ module tb_rxdma;
   always @(negedge clk) begin
     if (rst_n && host_run) begin
       for (int ring = 0; ring < RX_RINGS; ring++) begin
+        // Stop on a head outside the ring, because the loop below would never end
+        if (int'(cfg.rxr_buf_head[ring]) >= buf_ring_size) begin
+          $fatal(1, "ring %0d buffer head %0d outside its %0d entries", ring,
+                 cfg.rxr_buf_head[ring], buf_ring_size);
+        end
+        if (int'(cfg.rxr_cpl_tail[ring]) >= cpl_ring_size) begin
+          $fatal(1, "ring %0d completion tail %0d outside its %0d entries", ring,
+                 cfg.rxr_cpl_tail[ring], cpl_ring_size);
+        end
         if (ring != starved_ring) begin
           while ((buf_tail[ring] + 1) % buf_ring_size != int'(cfg.rxr_buf_head[ring])) begin
             post_buffer(ring);
@@ -424,9 +435,18 @@ module tb_rxdma;
     end
   end
 
-  // Count events
+  // Count events, none in the first cycles out of reset
   always @(posedge clk) begin
     if (rst_n) begin
+      if (cycle - release_cycle < QUIET_CYCLES &&
+          (cfg.ev_rx_cpl || cfg.ev_rx_bus_error || cfg.ev_rx_no_buffer)) begin
+        fail($sformatf("event %b%b%b (completion, bus error, no buffer) %0d cycles after reset",
+                       cfg.ev_rx_cpl, cfg.ev_rx_bus_error, cfg.ev_rx_no_buffer,
+                       cycle - release_cycle));
+      end
+      if (cfg.ev_rx_bus_error && error_percent == 0) begin
+        fail("bus error event with every response OKAY");
+      end
       if (cfg.ev_rx_cpl) cpl_events++;
       if (cfg.ev_rx_bus_error) bus_error_events++;
       if (cfg.ev_rx_no_buffer) no_buffer_events++;
@@ -796,6 +816,7 @@ module tb_rxdma;
     cycle = 0;
     last_progress = 0;
     reset_cycle = 0;
+    release_cycle = 0;
     next_buffer = BUF_REGION;
     host_run = 1'b0;
     consume_wait = 0;
@@ -820,6 +841,7 @@ module tb_rxdma;
     rxb.rd_data_valid = 1'b0;
     repeat (8) @(negedge clk);
     rst_n = 1'b1;
+    release_cycle = cycle;
     cfg.rx_enable = 1'b1;
     host_run = 1'b1;
     $display("[%0d] reset done, default ring %0d, PCP map %p", cycle, cfg.default_ring,
