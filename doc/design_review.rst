@@ -24,42 +24,42 @@ First review
      - Back-to-back 64-byte frames at offset 30 without SCI need 7 GHASH multiplies in 13.5 cycles of wire, more than one direction's multiplier slots.
      - Serious
      - Multiply the last data block by H squared and add L times H from a separate network for the length block.
-     - Unit test ``gcm_density``; top test ``ghash_density`` (planned where not listed in the regression).
+     - Unit tests ``gcm_r2_density`` and ``gcm_r2_unpaced``; top test ``ghash_density``.
    * - R3
      - A 1,000-byte frame on SC 3 AN 1 followed by a frame on AN 2 reads the second frame's H before the first frame's last blocks are multiplied.
      - Serious
      - Two frame contexts per direction, selected by a bit that travels with every GHASH block.
-     - Unit test ``gcm_b2b``; top test ``b2b_sc_an`` (planned where not listed).
+     - Unit tests ``gcm_r3_contexts`` and ``secy_tx_b2b_25g``; top test ``b2b_sc_an``.
    * - R4
      - Random 64 to 2,000-byte frames at 200 ns to 1 us latency. Read IDs held until older reads drain give 17 to 19 M bursts/s against about 20 M/s needed.
      - Serious
      - Free each ID at RLAST and reserve each read's length in an 8 KB circular staging memory at issue.
-     - Unit test ``txdma_rate``; top test ``throughput``.
+     - Unit test ``txdma_rate_random``; top test ``throughput``.
    * - R5
      - 64-byte transmit frames need a data burst each plus descriptors, about 36 M reads/s against 26.7 M/s.
      - Serious
      - Carry frames of up to 192 bytes inline in the ring.
-     - Unit test ``txdma_inline``; top test ``throughput``.
+     - Unit tests ``txdma_rate_inline`` and ``txdma_rate_inline_1us``; top test ``throughput``.
    * - R6
      - 64-byte receive frames alternating between rings need separate data and completion bursts, 57.8 M/s against 26.7 M/s.
      - Serious
      - Per-ring write combining of data and completion records with a flush timeout.
-     - Top test ``throughput`` (RX part, four rings).
+     - Unit tests ``rxdma_line_rate`` and ``rxdma_line_rate_1us``; top test ``throughput``.
    * - R7
      - A best-effort frame that ends 1 ns before a launch time passes a plain end-before-launch test, but the next start position is then too late and the launch-time frame becomes LATE.
      - Serious
      - A frame is eligible only if its end, rounded up to the next position, is no later than the /S/ position of the earliest pending launch time.
-     - Unit test ``txsched_r7``.
+     - Unit tests ``txsched_barrier_25g`` and ``txsched_barrier_10g``.
    * - R8
      - Offset 0 without SCI put word 0 at the XOR stage before its keystream, and counting to /S/ instead of the SFD made the latency vary up to 34 cycles.
      - Serious
      - The SFD word is the fixed point of L, the key read is issued in the cycle after release, data counter blocks go before E(J0), and lane-0 starts are delayed at the output.
-     - Unit test ``secy_tx_latency``; top test ``latency``.
+     - Unit tests ``secy_tx_modes_25g`` and ``secy_tx_modes_10g`` (the SFD word is checked at exactly TX_LATENCY cycles); top test ``latency``.
    * - R9
      - Check mode delivered a replayed frame, delivered an encrypted frame with a bad ICV, and discarded a frame whose SA was replaced in flight even with C = 0.
      - Serious
      - Apply clause 10.6 of IEEE Std 802.1AE-2018 in full at the in-order commit, with the Late test before the ICV result.
-     - Unit test ``secy_rx_rules``; top test ``rx_replay``; Murphi models.
+     - Unit test ``secy_rx_cases``; top test ``rx_replay``; ``make model``.
    * - R10
      - A corrected gate list written while a change is pending fires on a half-written list.
      - Serious
@@ -69,12 +69,12 @@ First review
      - At +1000 ppm a fixed lane offset makes positions 1.28 and 1.28256 ns apart, and a launch time in the long gap misses by 0.64128 ns.
      - Serious
      - Scale the lane offset by the current increment everywhere. The residual quarter increment is a property of two start lanes and is listed as a known issue.
-     - Unit test ``txsched_launch_rate``; top test ``launch_exact``.
+     - Unit tests ``txsched_launch_25g_p1000ppm`` and ``txsched_grid_25g_p1000ppm``; top test ``launch_exact``.
    * - R12
      - A flat time truncated to whole nanoseconds picks the wrong lane for a launch time between grid points.
      - Minor
      - Compare flat times with the fraction.
-     - Unit test ``txsched_launch_frac``; top test ``launch_exact``.
+     - Unit test ``txsched_grid_25g``; top test ``launch_exact``.
    * - R13
      - A time read right after a step returned the old time, and nothing bounded the pending adjustments.
      - Minor
@@ -94,7 +94,7 @@ First review
      - Committing SCI inclusion while frames of that SC are queued made each frame 8 bytes longer than its computed wire length.
      - Minor
      - Compute the wire length from the active table at decision time and carry the SecTAG form and AN in the release token.
-     - Unit test ``txsched_r16``.
+     - Unit tests ``txsched_sectag_25g`` and ``txsched_sectag_10g``.
    * - R17
      - The receive records and the counters had no memory, and one single-port counter memory cannot serve both directions.
      - Minor
@@ -104,7 +104,7 @@ First review
      - A 64-bit flat nanosecond count covers less than the 48-bit seconds field, so a far launch time wraps the compares.
      - Minor
      - Accept launch and base times only below 2^33 seconds and refuse the rest.
-     - Unit test ``txdma_desc_errors``; planned top test ``time_range``.
+     - Unit test ``txdma_malformed``; planned top test ``time_range``.
 
 Second review
 -------------
@@ -137,14 +137,14 @@ Second review
      - One receive ring without buffers holds the head of the frame buffer, which fills in about 10 us, and every later frame is dropped, PTP included.
      - Serious
      - Discard a frame whose ring has no posted buffer, count it in that ring's DROPS, and continue with the next frame.
-     - Planned: top test ``rx_ring_starved``.
+     - Unit test ``rxdma_starved``; planned top test ``rx_ring_starved``.
    * - S5
      - Four prefetch entries per ring sustain two 64-byte frames per memory round trip, about 11% of line rate on one ring, and a single port cannot serve 8 writes and 8 reads per frame.
      - Serious
      - A 1R1W prefetch store of 32 blocks of 256 bytes, one reserved per ring and the rest shared, so one ring keeps up to 16 prefetches outstanding.
-     - Unit test ``txdma_inline`` (one busy ring); top test ``throughput``.
+     - Unit test ``txdma_rate_inline`` (one busy ring); top test ``throughput``.
    * - S6
      - 65-byte receive frames for one ring need 17 single-port write-combining accesses in 14.1 cycles of wire.
      - Serious
      - A 1R1W write-combining memory with two data and two record buffers per ring, added to the budgets.
-     - Top test ``throughput`` (RX part).
+     - Unit test ``rxdma_line_rate_65``; top test ``throughput``.
