@@ -105,6 +105,28 @@ module tb_secy_rx;
   bit          record_hold = 1'b0;
   int unsigned overruns = 0;
 
+  // Engine starts in frame order, each with the key slot of the frame's own SA
+  int unsigned expected_starts[$];
+  int unsigned starts = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && rx_ks.start) begin
+      if (expected_starts.size() == 0) begin
+        $error("engine start %0d with slot %0d for a frame that needs no SA key", starts,
+               rx_ks.start_slot);
+        errors++;
+      end else begin
+        int unsigned slot;
+        slot = expected_starts.pop_front();
+        if (int'(rx_ks.start_slot) != slot) begin
+          $error("engine start %0d: slot %0d, expected %0d", starts, rx_ks.start_slot, slot);
+          errors++;
+        end
+      end
+      starts++;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && cfg.ev_rx_overrun) begin
       overruns++;
@@ -256,6 +278,10 @@ module tb_secy_rx;
           $fatal(1, "bad frame line: %0d bytes, expected %0d", data.size(), length);
         end
         send_frame(data);
+      end else if (kind == "G") begin
+        int slot;
+        void'($sscanf(line, "%s %d", kind, slot));
+        expected_starts.push_back(slot);
       end else if (kind == "E") begin
         expect_t e;
         string text;
@@ -399,7 +425,12 @@ module tb_secy_rx;
     run_cases(path);
     wait (expected.size() == 0);
     repeat (50) @(negedge clk);
-    $display("[%0t] %0d frames sent, %0d records checked", $time, frames_sent, records);
+    $display("[%0t] %0d frames sent, %0d records checked, %0d engine starts", $time, frames_sent,
+             records, starts);
+    if (expected_starts.size() != 0) begin
+      $error("%0d expected engine starts never came", expected_starts.size());
+      errors++;
+    end
     if (errors == 0) begin
       $display("TEST PASSED %s", test_name);
     end else begin

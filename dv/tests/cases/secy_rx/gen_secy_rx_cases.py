@@ -131,6 +131,10 @@ class Model:
         # nextPN in force before that frame gave the PN for the IV
         prior = self.last_next if parse_next is None else None
         self.last_next = sa.next_pn
+        # Only a frame of a known SC whose SA is in use when it is parsed needs the engine, and
+        # then with the key slot of that SA; the replay and ICV rules are applied after it
+        if foreign_sci is None and sa.in_use and self.validate != DISABLED:
+            self.emit(f"G {RX_SLOT_BASE + 4 * sc + an}")
         verdict, discard = self.receive(sa, sc, an, pn, encrypt, bad_icv or sender_key is not None,
                                         stale, prior, foreign_sci is None)
         self.emit(f"F {len(wire)} {wire.hex()}")
@@ -273,6 +277,20 @@ def build(seed):
         sa = sas[sc]
         model.frame(sa, sc, 1, sa.next_pn, 60, rng)
     lines.append("B 0")
+
+    # Unknown SCIs whose AN names an SA in use of the lowest SC, close behind and ahead of
+    # frames of that SA, so they must still never reach the engine
+    for mode in (CHECK, STRICT):
+        model.set_cfg(mode, 1, 0)
+        lines.append("B 1")
+        for i in range(12):
+            sa = sas[0]
+            if i % 3 == 1:
+                model.frame(sa, 0, 1, sa.next_pn, 60 + 8 * (i % 2), rng, encrypt=bool(i % 2),
+                            foreign_sci=stranger)
+            else:
+                model.frame(sa, 0, 1, sa.next_pn, 60 + 20 * (i % 4), rng, encrypt=bool(i % 2))
+        lines.append("B 0")
 
     # Hold the records back at line rate until 200 wait in the queue, then drain it
     model.set_cfg(STRICT, 1, 0)
