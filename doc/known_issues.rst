@@ -19,3 +19,10 @@ Limits of the design
 - An adjustment reaches time ahead 6 cycles after its register write instead of in the next cycle, because the carries of the clock adders are pipelined. The write response is held until it reaches time now, so software does not see the difference.
 - The transmit DMA handles frames in one ordered pipeline. A class whose pages or record queue are full (for example 16 launch-time frames waiting for a late launch time) holds up the DMA for every other class until one of its frames leaves.
 - The scheduler keeps best-effort frames away from a pending launch time with a wire time taken at +1000 ppm, so it can lose up to one start position before a launch-time frame.
+
+Verification gaps
+-----------------
+
+- Mutant rows 23 and 27 (``ul_secy_rx_parse``) survive ``secy_rx_cases``. Both only change the parse stage between frames, where the receive MAC never delivers a word, so no legal stimulus shows them, but no proof under that framing assumption exists yet. The mutants of ``ul_secy_rx`` therefore do not run in CI.
+- The top-level regression does not yet pass as a whole. Each failing top-level test is listed in ``dv/known_failing.list`` with its reason.
+
