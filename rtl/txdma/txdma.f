@@ -1,4 +1,5 @@
 rtl/txdma/ul_txdma_pkg.sv
+rtl/txdma/ul_txdma_ram_fifo.sv
 rtl/txdma/ul_txdma_ring.sv
 rtl/txdma/ul_txdma_parse.sv
 rtl/txdma/ul_txdma_decode.sv

@@ -179,7 +179,7 @@ module ul_txdma
       .data_error  (data_error)
   );
 
-  ul_fifo #(
+  ul_txdma_ram_fifo #(
       .WIDTH(AXI_DATA_W),
       .DEPTH(INLINE_FIFO_DEPTH)
   ) u_inline_fifo (
@@ -246,7 +246,7 @@ module ul_txdma
       .step_ready(step_ready)
   );
 
-  ul_fifo #(
+  ul_txdma_ram_fifo #(
       .WIDTH($bits(frame_info_t)),
       .DEPTH(INFO_FIFO_DEPTH)
   ) u_info_fifo (

@@ -43,9 +43,11 @@ package ul_txdma_pkg;
   localparam int unsigned MAX_BUFFERS = 4;
   localparam int unsigned BUF_INDEX_W = 2;
   localparam int unsigned INLINE_BYTES_W = 8;
-  localparam int unsigned INLINE_FIFO_DEPTH = 32;
-  localparam int unsigned CMD_FIFO_DEPTH = 4;
-  localparam int unsigned INFO_FIFO_DEPTH = 16;
+  // Inline beats, commands and frame records are sized to run one read round trip ahead of the
+  // in-order drain, so gather reads still in flight do not stall the parser
+  localparam int unsigned INLINE_FIFO_DEPTH = 256;
+  localparam int unsigned CMD_FIFO_DEPTH = 8;
+  localparam int unsigned INFO_FIFO_DEPTH = 32;
   localparam int unsigned PAGE_COUNT_W = 4;
   localparam int unsigned CHUNK_BYTES_W = 5;
 

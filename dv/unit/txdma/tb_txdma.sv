@@ -82,6 +82,10 @@ module tb_txdma;
   bit                      enable_toggle;
   int unsigned             b_err_pct;
   real                     rate_target;
+  bit                      line_sink;
+  logic            [  7:0] inline_rings;
+  int unsigned             inline_share;
+  int unsigned             inline_len;
 
   // Memory and error marks
   bit              [127:0] mem               [longint unsigned];
@@ -182,6 +186,10 @@ module tb_txdma;
     enable_toggle = 1'b0;
     b_err_pct = 0;
     rate_target = 0.0;
+    line_sink = 1'b0;
+    inline_rings = '0;
+    inline_share = 0;
+    inline_len = 64;
     case (test_name)
       "inline": begin
         inline_pct = 100;
@@ -273,10 +281,29 @@ module tb_txdma;
         cpl_pct = 0;
         measure = 1'b1;
       end
+      "rate_mixed": begin
+        line_sink = 1'b1;
+        ring_mask = 8'hFF;
+        inline_rings = 8'h0F;
+        inline_share = 70;
+        len_min = 64;
+        len_max = 2000 - FCS_BYTES;
+        ring_size_cfg = 64;
+        ar_stall_pct = 0;
+        aw_stall_pct = 0;
+        w_stall_pct = 0;
+        r_gap_pct = 0;
+        wr_stall_pct = 25;
+        fr_stall_pct = 0;
+        rsv_stall_pct = 0;
+        cpl_pct = 0;
+        measure = 1'b1;
+      end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     void'($value$plusargs("lat_min=%d", lat_min));
     void'($value$plusargs("lat_max=%d", lat_max));
+    void'($value$plusargs("inline_share=%d", inline_share));
     $display("[tb_txdma] test %s, %0d frames, read latency %0d to %0d cycles", test_name,
              frame_total, lat_min, lat_max);
   end
@@ -521,13 +548,23 @@ module tb_txdma;
   // ------------------------------------------------------------------
   // Page store model
   // ------------------------------------------------------------------
-  int unsigned              rsv_pages_q[$];
-  int unsigned              rsv_class_q[$];
-  logic        [LINE_W-1:0] lines      [$];
+  int unsigned              rsv_pages_q      [$];
+  int unsigned              rsv_class_q      [$];
+  logic        [LINE_W-1:0] lines            [$];
   int                       line_class;
   int unsigned              rsv_window;
   int unsigned              wr_hold;
   bit                       wr_stalled;
+  logic                     rsv_ready_random;
+  logic                     wr_ready_random;
+  logic                     fr_ready_random;
+  logic                     sink_fits;
+  logic                     sink_room;
+
+  // Take the readies from the line-rate sink when it is on
+  assign page.rsv_ready = line_sink ? (page.rsv_valid && sink_fits) : rsv_ready_random;
+  assign page.wr_ready  = wr_ready_random;
+  assign page.fr_ready  = line_sink ? sink_room : fr_ready_random;
 
   function automatic int unsigned expected_lines(int unsigned ring);
     if (pending[ring].size() == 0) return 0;
@@ -537,9 +574,9 @@ module tb_txdma;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      page.rsv_ready <= 1'b0;
-      page.wr_ready  <= 1'b0;
-      page.fr_ready  <= 1'b0;
+      rsv_ready_random <= 1'b0;
+      wr_ready_random  <= 1'b0;
+      fr_ready_random  <= 1'b0;
       rsv_pages_q.delete();
       rsv_class_q.delete();
       lines.delete();
@@ -572,9 +609,9 @@ module tb_txdma;
       end
       if (rsv_window != 0) begin
         rsv_window--;
-        page.rsv_ready <= 1'b0;
+        rsv_ready_random <= 1'b0;
       end else begin
-        page.rsv_ready <= !chance(rsv_stall_pct);
+        rsv_ready_random <= !chance(rsv_stall_pct);
       end
 
       // Lines
@@ -601,17 +638,17 @@ module tb_txdma;
         wr_stalled = 1'b1;
       end
       if (wr_hold != 0) begin
-        page.wr_ready <= 1'b0;
+        wr_ready_random <= 1'b0;
         wr_hold--;
       end else begin
-        page.wr_ready <= !chance(wr_stall_pct);
+        wr_ready_random <= !chance(wr_stall_pct);
       end
 
       // Frames
       if (page.fr_valid && page.fr_ready) begin
         check_frame(page.fr_class, page.fr);
       end
-      page.fr_ready <= !chance(fr_stall_pct);
+      fr_ready_random <= !chance(fr_stall_pct);
     end
   end
 
@@ -707,6 +744,142 @@ module tb_txdma;
   endtask
 
   // ------------------------------------------------------------------
+  // Line-rate sink: class queues drained in strict priority
+  // ------------------------------------------------------------------
+  localparam int unsigned SINK_QUEUE_FRAMES = 16;
+  localparam int unsigned SINK_POOL_LIMIT = 32;
+  localparam int unsigned WIRE_OVERHEAD = SECTAG_BYTES + SCI_BYTES + ICV_BYTES + FCS_BYTES +
+      PREAMBLE_BYTES + GAP_BYTES;
+  localparam int unsigned WIRE_BYTES_PER_CYCLE = 8;
+
+  typedef struct {
+    int unsigned len;
+    int unsigned pages;
+  } sink_frame_t;
+
+  sink_frame_t     sink_queue      [NUM_CLASSES] [$];
+  // Counts that feed the readies change only by nonblocking assignment
+  int unsigned     sink_count      [NUM_CLASSES];
+  int unsigned     sink_used       [NUM_CLASSES];
+  bit              link_busy;
+  int unsigned     link_class;
+  int unsigned     link_left;
+  int unsigned     link_done;
+  int unsigned     link_pages;
+  int unsigned     link_freed;
+  bit              window_open;
+  bit              window_closed;
+  longint unsigned window_cycles;
+  longint unsigned window_sent;
+  longint unsigned window_idle;
+  longint unsigned window_frames;
+  longint unsigned window_ids;
+  longint unsigned window_rsv_wait;
+  int unsigned     link_started;
+
+  // Grant a reservation as the page store would
+  always_comb begin
+    int unsigned pool_total;
+    int unsigned after;
+    pool_total = 0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if ((c != int'(page.rsv_class)) && (sink_used[c] > TXBUF_RESERVED_PAGES)) begin
+        pool_total += sink_used[c] - TXBUF_RESERVED_PAGES;
+      end
+    end
+    after = sink_used[page.rsv_class] + page.rsv_pages;
+    if (after > TXBUF_RESERVED_PAGES) pool_total += after - TXBUF_RESERVED_PAGES;
+    sink_fits = (after <= TXBUF_RESERVED_PAGES + SINK_POOL_LIMIT)
+             && (pool_total <= TXBUF_POOL_PAGES);
+    sink_room = (sink_count[page.fr_class] < SINK_QUEUE_FRAMES);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || cfg.tx_clear) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        sink_queue[c].delete();
+        sink_count[c] <= 0;
+        sink_used[c]  <= 0;
+      end
+      link_busy = 1'b0;
+      link_started = 0;
+      window_open = 1'b0;
+      window_closed = 1'b0;
+      window_cycles = 0;
+      window_sent = 0;
+      window_idle = 0;
+      window_frames = 0;
+      window_ids = 0;
+      window_rsv_wait = 0;
+    end else if (line_sink) begin
+      automatic int unsigned used_next[NUM_CLASSES] = sink_used;
+      automatic int unsigned count_next[NUM_CLASSES] = sink_count;
+      automatic int unsigned budget = WIRE_BYTES_PER_CYCLE;
+
+      // Take reservations and frames
+      if (page.rsv_valid && page.rsv_ready) used_next[page.rsv_class] += page.rsv_pages;
+      if (page.fr_valid && page.fr_ready && (page.fr.status == TX_ST_OK)) begin
+        sink_frame_t entry;
+        entry.len   = page.fr.frame_len;
+        entry.pages = (entry.len + TXBUF_PAGE_BYTES - 1) / TXBUF_PAGE_BYTES;
+        sink_queue[page.fr_class].push_back(entry);
+        count_next[page.fr_class]++;
+      end
+
+      // Measure between the warm-up and the end of posting
+      if (!window_open && (link_started >= frame_total / 10)) window_open = 1'b1;
+      if (window_open && producer_done) window_closed = 1'b1;
+      if (window_open && !window_closed) begin
+        window_cycles++;
+        window_ids += $countones(read_busy);
+        if (page.rsv_valid && !page.rsv_ready) window_rsv_wait++;
+      end
+
+      // Send eight wire bytes, starting the highest queued class when the line is free
+      while (budget != 0) begin
+        automatic int unsigned step;
+        if (!link_busy) begin
+          for (int c = NUM_CLASSES - 1; c >= 0; c--) begin
+            if (!link_busy && (sink_queue[c].size() != 0)) begin
+              automatic sink_frame_t head = sink_queue[c].pop_front();
+              link_busy  = 1'b1;
+              link_class = c;
+              link_left  = head.len + WIRE_OVERHEAD;
+              link_done  = 0;
+              link_pages = head.pages;
+              link_freed = 0;
+              count_next[c]--;
+              link_started++;
+              if (window_open && !window_closed) window_frames++;
+            end
+          end
+        end
+        if (!link_busy) begin
+          if (window_open && !window_closed) window_idle += budget;
+          break;
+        end
+        step = (budget < link_left) ? budget : link_left;
+        link_left -= step;
+        link_done += step;
+        budget -= step;
+        if (window_open && !window_closed) window_sent += step;
+        // Return each page once its bytes have gone
+        while ((link_freed + 1 < link_pages) && (link_done >= (link_freed + 1) * TXBUF_PAGE_BYTES)) begin
+          used_next[link_class]--;
+          link_freed++;
+        end
+        if (link_left == 0) begin
+          used_next[link_class] -= link_pages - link_freed;
+          link_busy = 1'b0;
+        end
+      end
+
+      sink_used  <= used_next;
+      sink_count <= count_next;
+    end
+  end
+
+  // ------------------------------------------------------------------
   // Driver: descriptors and buffers
   // ------------------------------------------------------------------
   function automatic longint unsigned ring_base(int unsigned ring);
@@ -758,8 +931,13 @@ module tb_txdma;
     logic [31:0] ns;
     longint unsigned now;
 
-    inline_frame = chance(inline_pct);
-    len = rand_range(len_min, inline_frame && (len_max > INLINE_MAX) ? INLINE_MAX : len_max);
+    if (inline_rings != '0) begin
+      inline_frame = inline_rings[ring];
+      len = inline_frame ? inline_len : rand_range(len_min, len_max);
+    end else begin
+      inline_frame = chance(inline_pct);
+      len = rand_range(len_min, inline_frame && (len_max > INLINE_MAX) ? INLINE_MAX : len_max);
+    end
     bad_kind = chance(bad_pct) ? rand_range(1, 9) : 0;
     desc_fail = !inline_frame && chance(desc_err_pct) && (bad_kind == 0);
     data_fail = chance(data_err_pct) && (bad_kind == 0) && !desc_fail;
@@ -1144,7 +1322,14 @@ module tb_txdma;
             @(posedge clk);
             continue;
           end
-          do ring = $urandom % NUM_CLASSES; while (!ring_mask[ring]);
+          if (inline_rings != '0) begin
+            // Post inline and gather frames in the chosen share
+            automatic logic [NUM_CLASSES-1:0] pool;
+            pool = chance(inline_share) ? (ring_mask & inline_rings) : (ring_mask & ~inline_rings);
+            do ring = $urandom % NUM_CLASSES; while (!pool[ring]);
+          end else begin
+            do ring = $urandom % NUM_CLASSES; while (!ring_mask[ring]);
+          end
           post_frame(ring);
           if (!measure && chance(30)) @(posedge clk);
           if ((soft_resets != 0) && (resets_done < soft_resets)
@@ -1201,7 +1386,27 @@ module tb_txdma;
         if (bad_kind_seen[k] == 0) fail($sformatf("malformed kind %0d never posted", k));
       end
     end
-    if (measure) begin
+    if (line_sink) begin
+      real window_s = real'(window_cycles) * 2.56e-9;
+      real sink_frames = (window_s > 0.0) ? real'(window_frames) / window_s : 0.0;
+      real sink_rate = (window_sent + window_idle != 0) ?
+          25.0e9 * real'(window_sent) / real'(window_sent + window_idle) : 0.0;
+      $display(
+          "[tb_txdma] window %0d cycles, %0d frames started, line idle %0.3f%%", window_cycles,
+          window_frames,
+          (window_sent + window_idle != 0) ? 100.0 * real'(window_idle) / real'(window_sent + window_idle) : 100.0);
+      $display("[tb_txdma] read IDs busy %0.2f on average, reservation held %0.1f%% of cycles",
+               (window_cycles != 0) ? real'(window_ids) / real'(window_cycles) : 0.0,
+               (window_cycles != 0) ? 100.0 * real'(window_rsv_wait) / real'(window_cycles) : 0.0);
+      $display("[tb_txdma] sustained %0.2f M frames/s, %0.2f Gb/s of wire time",
+               sink_frames / 1.0e6, sink_rate / 1.0e9);
+      if (window_cycles == 0) fail("no measurement window");
+      // Compare at the printed precision
+      if (sink_rate < 24.995e9) begin
+        fail($sformatf(
+             "below 25 Gb/s line rate with MACsec overhead (%0.2f Gb/s)", sink_rate / 1.0e9));
+      end
+    end else if (measure) begin
       $display("[tb_txdma] sustained %0.2f M frames/s, %0.2f M reads/s, %0.2f Gb/s of wire time",
                frame_rate / 1.0e6, read_rate / 1.0e6, line_rate / 1.0e9);
       if (line_rate < 25.0e9) begin

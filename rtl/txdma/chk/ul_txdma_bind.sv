@@ -48,5 +48,9 @@ bind ul_txdma ul_txdma_chk u_txdma_chk (
     .cmd_push       (cmd_push),
     .cmd_in_ready   (cmd_in_ready),
     .chunk_push     (u_drain.b_valid),
-    .chunk_in_ready (u_drain.fifo_in_ready)
+    .chunk_in_ready (u_drain.fifo_in_ready),
+    .inline_level   (u_inline_fifo.level),
+    .inline_hold    (u_inline_fifo.hold_count),
+    .info_level     (u_info_fifo.level),
+    .info_hold      (u_info_fifo.hold_count)
 );

@@ -59,7 +59,13 @@ module ul_txdma_chk
     input logic cmd_push,
     input logic cmd_in_ready,
     input logic chunk_push,
-    input logic chunk_in_ready
+    input logic chunk_in_ready,
+
+    // RAM-backed FIFOs
+    input logic [$clog2(INLINE_FIFO_DEPTH+1)-1:0] inline_level,
+    input logic [                            1:0] inline_hold,
+    input logic [  $clog2(INFO_FIFO_DEPTH+1)-1:0] info_level,
+    input logic [                            1:0] info_hold
 );
 
   localparam int unsigned READ_IDS = 16;
@@ -249,5 +255,13 @@ module ul_txdma_chk
   assert property (@(posedge clk) disable iff (!rst_n || cleared) cmd_push |-> cmd_in_ready);
   chunk_room :
   assert property (@(posedge clk) disable iff (!rst_n || cleared) chunk_push |-> chunk_in_ready);
+
+  // RAM-backed FIFOs stay within their depth and their two output registers
+  inline_fifo_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (inline_level <= INLINE_FIFO_DEPTH) && (inline_hold <= 2'd2));
+  info_fifo_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (info_level <= INFO_FIFO_DEPTH) && (info_hold <= 2'd2));
 
 endmodule
