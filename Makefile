@@ -13,7 +13,7 @@ TIMEOUT      ?= 600
 TEST         ?=
 SEED         ?=
 UNITS        ?= phc csr txdma txbuf txsched secy_tx gcm txmac rxmac secy_rx rxdma
-SYNTH_UNITS  ?= phc csr txdma txbuf txsched secy_tx gcm txmac
+SYNTH_UNITS  ?= phc csr txdma txbuf txsched secy_tx gcm txmac rxmac secy_rx rxdma
 
 PYTHON ?= python3
 
