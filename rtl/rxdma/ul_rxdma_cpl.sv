@@ -45,6 +45,7 @@ module ul_rxdma_cpl
 
   // Completion ring slots
   logic       [RING_IDX_W-1:0] alloc           [RX_RINGS];
+  logic       [RING_IDX_W-1:0] alloc_inc       [RX_RINGS];
   logic       [AXI_ADDR_W-1:0] alloc_addr      [RX_RINGS];
   logic       [RING_IDX_W-1:0] tail            [RX_RINGS];
 
@@ -57,6 +58,7 @@ module ul_rxdma_cpl
 
   // Record write pipeline
   logic       [  RX_RINGS-1:0] ready;
+  logic       [  RX_RINGS-1:0] head_error;
   logic                        pick_valid;
   logic       [ RX_RING_W-1:0] pick;
   logic       [ RX_RING_W-1:0] rr_last;
@@ -77,11 +79,17 @@ module ul_rxdma_cpl
 
   // Rings whose head frame has all data acknowledged and a slot free
   for (genvar r = 0; r < RX_RINGS; r++) begin : g_ready
-    logic [RING_IDX_W-1:0] next_alloc;
+    logic at_end;
+    logic room;
 
-    assign next_alloc = (alloc[r] + 1'b1 == cpl_size[r]) ? '0 : alloc[r] + 1'b1;
-    assign ready[r] = (head[r] != acked[r]) && (next_alloc != cpl_head[r]) &&
+    // Compare the size and the head against the registered successor side by side. The
+    // wrapped successor is zero, so no adder or select sits between the ring registers
+    // and the arbiter.
+    assign at_end = (alloc_inc[r] == cpl_size[r]);
+    assign room = at_end ? (cpl_head[r] != '0) : (alloc_inc[r] != cpl_head[r]);
+    assign ready[r] = (head[r] != acked[r]) && room &&
         ((state[r][fill_buffer[r]] == WIN_FREE) || (state[r][fill_buffer[r]] == WIN_FILL));
+    assign head_error[r] = frame_error[r][head[r][PEND_W-1:0]];
   end
 
   // One record every other cycle, two beats each
@@ -115,7 +123,7 @@ module ul_rxdma_cpl
 
     assign taken = pick_valid && (pick == RX_RING_W'(r));
     assign pipe_here = (first_valid || second_valid) && (pipe_ring == RX_RING_W'(r));
-    assign next_alloc = (alloc[r] + 1'b1 == cpl_size[r]) ? '0 : alloc[r] + 1'b1;
+    assign next_alloc = (alloc_inc[r] == cpl_size[r]) ? '0 : alloc_inc[r];
     assign wraps = (next_alloc == '0);
     assign page_end = (alloc_addr[r][REC_SHIFT+:PAGE_SLOT_W] == '1);
     assign fill_open = (state[r][fill_buffer[r]] == WIN_FILL);
@@ -134,6 +142,7 @@ module ul_rxdma_cpl
         acked[r]        <= '0;
         frame_error[r]  <= '0;
         alloc[r]        <= '0;
+        alloc_inc[r]    <= RING_IDX_W'(1);
         alloc_addr[r]   <= cpl_base[r];
         tail[r]         <= '0;
         fill_buffer[r]  <= 1'b0;
@@ -148,6 +157,7 @@ module ul_rxdma_cpl
           head[r] <= head[r] + 1'b1;
           frame_error[r][head[r][PEND_W-1:0]] <= 1'b0;
           alloc[r] <= next_alloc;
+          alloc_inc[r] <= next_alloc + 1'b1;
           alloc_addr[r] <= wraps ? cpl_base[r] : alloc_addr[r] + AXI_ADDR_W'(RX_CPL_BYTES);
           win[r][fill_buffer[r]].count <= count_after;
           win[r][fill_buffer[r]].next_index <= next_alloc;
@@ -230,7 +240,7 @@ module ul_rxdma_cpl
       pipe_buffer <= fill_buffer[pick];
       pipe_beat   <= (state[pick][fill_buffer[pick]] == WIN_FILL) ?
           WC_BEAT_W'({win[pick][fill_buffer[pick]].count, 1'b0}) : '0;
-      pipe_error <= frame_error[pick][head[pick][PEND_W-1:0]];
+      pipe_error <= head_error[pick];
       pipe_close <= close_now[pick];
     end
     if (first_valid) begin

@@ -56,5 +56,7 @@ bind ul_rxdma ul_rxdma_chk u_rxdma_chk (
     .data_win       (u_dwin.win),
     .rec_retire     (rec_retire),
     .cpl_tail       (cfg.rxr_cpl_tail),
-    .cpl_size       (cfg.rxr_cpl_size)
+    .cpl_size       (cfg.rxr_cpl_size),
+    .cpl_alloc      (u_cpl.alloc),
+    .cpl_alloc_inc  (u_cpl.alloc_inc)
 );

@@ -67,7 +67,9 @@ module ul_rxdma_chk
     input dwin_t                         data_win       [RX_RINGS][    WC_BUFS],
     input retire_t                       rec_retire     [RX_RINGS],
     input logic       [  RING_IDX_W-1:0] cpl_tail       [RX_RINGS],
-    input logic       [  RING_IDX_W-1:0] cpl_size       [RX_RINGS]
+    input logic       [  RING_IDX_W-1:0] cpl_size       [RX_RINGS],
+    input logic       [  RING_IDX_W-1:0] cpl_alloc      [RX_RINGS],
+    input logic       [  RING_IDX_W-1:0] cpl_alloc_inc  [RX_RINGS]
 );
 
   localparam int unsigned IDS = 1 << DMA_ID_W;
@@ -321,6 +323,11 @@ module ul_rxdma_chk
       rec_retire[r].valid |-> (rec_retire[r].next_index < cpl_size[r]) &&
           (rec_retire[r].next_index != cpl_tail[r]))
     else $error("rxdma: completion tail of ring %0d did not move forward", r);
+
+    a_alloc_inc :
+    assert property (@(posedge clk) disable iff (!rst_n || clear)
+      cpl_alloc_inc[r] == RING_IDX_W'(cpl_alloc[r] + 1'b1))
+    else $error("rxdma: stored successor of the completion slot of ring %0d is stale", r);
   end
 
 endmodule
