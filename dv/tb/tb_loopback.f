@@ -1,0 +1,6 @@
+rtl/pkg/ul_pkg.sv
+dv/model/ul_model_pkg.sv
+dv/tb/tb_pkg.sv
+dv/tb/tb_pcs_tx_mon.sv
+dv/tb/tb_pcs_rx_drv.sv
+dv/tb/tb_loopback.sv

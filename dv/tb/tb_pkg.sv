@@ -1,0 +1,133 @@
+// Top-level testbench shared state
+
+package tb_pkg;
+  import ul_pkg::*;
+  import ul_model_pkg::*;
+
+  // Frame seen on, or sent to, the XGMII pins
+  class tb_wire_frame;
+    int id;
+    byte unsigned data[$];
+    bit fcs_ok;
+    bit error_char;
+    bit bad_start;
+    longint start_cycle;
+    int start_lane;
+    longint sfd_cycle;
+    int sfd_lane;
+    longint end_cycle;
+    int end_lane;
+    mtime_t sfd_time;
+
+    // Error injection on the RX driver
+    bit inject_bad_fcs;
+    int inject_error_at;
+    int force_start_lane;
+    longint driven_cycle;
+
+    function new();
+      id = -1;
+      inject_error_at = -1;
+      force_start_lane = -1;
+    endfunction
+  endclass
+
+  // Frame posted on a transmit ring
+  class tb_tx_post;
+    int cookie;
+    int cls;
+    int sc;
+    bit macsec;
+    bit launch;
+    mtime_t launch_time;
+    byte unsigned frame[$];
+    int buffers;
+    longint post_cycle;
+    int desc_index;
+    // From the completion
+    bit done;
+    bit checked;
+    int status;
+    int an;
+    logic [63:0] pn;
+    mtime_t cpl_time;
+  endclass
+
+  // Frame returned by rx_expect
+  class tb_rx_result;
+    byte unsigned frame[$];
+    rx_cpl_t record;
+    mtime_t timestamp;
+    int ring;
+  endclass
+
+  // Clock and SecY models shared by every BFM and test
+  ul_clock_model clock_model = new();
+  ul_secy_model secy_model = new();
+  ul_gcl_model gcl_model = new();
+  bit rate10 = 0;
+
+  // Ethernet CRC-32, reflected, over a byte queue
+  function automatic logic [31:0] crc32(const ref byte unsigned data[$], input int count);
+    logic [31:0] crc;
+    crc = 32'hFFFF_FFFF;
+    for (int i = 0; i < count; i++) begin
+      crc ^= 32'(data[i]);
+      for (int k = 0; k < 8; k++) crc = crc[0] ? ((crc >> 1) ^ 32'hEDB8_8320) : (crc >> 1);
+    end
+    return ~crc;
+  endfunction
+
+  // Bytes as hex, for files and messages
+  function automatic string hex_bytes(const ref byte unsigned data[$]);
+    string s;
+    s = "";
+    foreach (data[i]) s = {s, $sformatf("%02x", data[i])};
+    return s;
+  endfunction
+
+  // Parse a hex string into bytes
+  function automatic void parse_hex(string s, ref byte unsigned data[$]);
+    data.delete();
+    for (int i = 0; i + 1 < s.len(); i += 2) begin
+      string pair;
+      pair = s.substr(i, i + 1);
+      data.push_back(8'(pair.atohex()));
+    end
+  endfunction
+
+  // Random frame: DA, SA, optional VLAN tag, EtherType, payload
+  function automatic void random_frame(int length, int vlan_pcp, bit ptp,
+                                       ref byte unsigned data[$]);
+    data.delete();
+    data.push_back(8'h02);
+    repeat (5) data.push_back(8'($urandom));
+    data.push_back(8'h02);
+    data.push_back(8'h00);
+    repeat (4) data.push_back(8'($urandom));
+    if (vlan_pcp >= 0) begin
+      data.push_back(8'h81);
+      data.push_back(8'h00);
+      data.push_back(8'(vlan_pcp << 5));
+      data.push_back(8'h64);
+    end
+    if (ptp) begin
+      data.push_back(8'h88);
+      data.push_back(8'hF7);
+      // Sync message header, version 2
+      data.push_back(8'h00);
+      data.push_back(8'h02);
+      data.push_back(8'h00);
+      data.push_back(8'd44);
+      // Rest of the 44-byte Sync message, so the frame decodes whole
+      repeat (40) data.push_back(8'h00);
+    end else begin
+      data.push_back(8'h08);
+      data.push_back(8'h00);
+      data.push_back(8'h45);
+      data.push_back(8'h00);
+    end
+    while (data.size() < length) data.push_back(8'($urandom));
+  endfunction
+
+endpackage
