@@ -639,11 +639,11 @@ Keys are written into write-only storage. Key slot 4s + a is transmit SC s, AN a
    * - 0x2520
      - KEY_SSCI
      - W
-     - SSCI for the XPN suites.
+     - SSCI for the XPN suites. Bits [31:24] are the first octet of the SSCI in the IV.
    * - 0x2524 + 4i
      - KEY_SALT_i
      - W
-     - Salt bits [32i+31:32i], i = 0 to 2.
+     - Salt bits [32i+31:32i], i = 0 to 2. Bit 95 is the first bit of the 12-octet salt, so KEY_SALT_2 [31:24] is its first octet.
    * - 0x2530, 0x2534
      - KEY_INIT_PN_L, KEY_INIT_PN_H
      - W
@@ -893,14 +893,14 @@ Cycles are counted from the hard reset. Cycle 0 is the first cycle in which ``rs
 
 The clock keeps two copies. Time now is what software reads and what every timestamp uses. Time ahead runs exactly A = TX_LATENCY + SCHED_DEPTH cycles ahead of time now, so the value of time ahead in cycle t equals the value of time now in cycle t + A. The scheduler and the gate-list cycle timer use time ahead.
 
-An adjustment (a new increment, a rate in ppb, a step, a slew or a set) whose register write completes its data handshake in cycle w reaches time ahead in cycle w + 6 and time now exactly A cycles later, in cycle w + 6 + A. The six cycles are the pipelined carries of the clock adders. A frame that is already released is therefore timed and timestamped against one consistent clock. The write response of an adjustment is held until the adjustment has reached time now, and the register block accepts no other access meanwhile, so at most one adjustment is in flight. A slew of M = abs(SLEW_NS) nanoseconds runs for N = max(SLEW_CYCLES, M) cycles. In its k-th cycle (k = 1 to N) one nanosecond is added, or removed for a negative slew, when floor(k x M / N) is greater than floor((k - 1) x M / N). A slew therefore never moves the clock by more than one nanosecond in a cycle, and the clock stays monotonic. A new slew replaces one that is still running. A rate written through ADJ_PPB gives the increment nominal + round-half-up(nominal x ppb / 10^9) in 2^-32 ns.
+An adjustment (a new increment, a rate in ppb, a step, a slew or a set) whose register write completes its last address or data handshake in cycle w reaches time ahead in cycle w + 10 and time now exactly A cycles later, in cycle w + 10 + A. Four of the ten cycles are the register block and six are the pipelined carries of the clock adders. A new increment is used for the first time in the cycle the adjustment reaches each copy. A frame that is already released is therefore timed and timestamped against one consistent clock. The write response of an adjustment is held until the adjustment has reached time now, and the register block accepts no other access meanwhile, so at most one adjustment is in flight. A slew of M = abs(SLEW_NS) nanoseconds runs for N = max(SLEW_CYCLES, M) cycles. In its k-th cycle (k = 1 to N) one nanosecond is added, or removed for a negative slew, when floor(k x M / N) is greater than floor((k - 1) x M / N). A slew therefore never moves the clock by more than one nanosecond in a cycle, and the clock stays monotonic. A new slew replaces one that is still running. A rate written through ADJ_PPB gives the increment nominal + round-half-up(nominal x ppb / 10^9) in 2^-32 ns.
 
 A step or rate change that arrives while a released frame is still on the wire is held until time ahead reaches the end of the last released frame, and is then applied before the next release decision (and to time now A cycles later). This keeps the tail of a frame inside the gate window that its release was checked against. The hold ends at most one maximum frame time (1.64 us at 10 Gb/s) after the write.
 
 Byte time and SFD time
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The byte time follows the increment of the cycle concerned. At 25 Gb/s it is floor(increment / 8) and at 10 Gb/s floor(increment x 5 / 16), both in units of 2^-32 ns (0.32 ns and 0.8 ns at the nominal rate).
+The byte time follows the increment of the cycle concerned. A slew adds whole nanoseconds and leaves the increment, and so the byte time, unchanged. At 25 Gb/s it is floor(increment / 8) and at 10 Gb/s floor(increment x 5 / 16), both in units of 2^-32 ns (0.32 ns and 0.8 ns at the nominal rate).
 
 A frame that starts with /S/ in lane 0 carries its SFD in lane 7 of the same word. A frame that starts with /S/ in lane 4 carries its SFD in lane 3 of the next valid word. The SFD time of a transmitted frame is the time now of the cycle in which the word carrying the SFD is at ``xgmii_txd``, plus the SFD lane times the byte time, with carries from the fraction into nanoseconds and from nanoseconds into seconds. The transmit completion record carries this value.
 
@@ -914,7 +914,7 @@ A frame is released in one cycle, and the word carrying its SFD reaches the pins
 Launch rounding
 ~~~~~~~~~~~~~~~
 
-The possible SFD times are the start positions: two per valid word (lane 0 and lane 4 starts), 1.28 ns apart at 25 Gb/s and the nominal rate. A frame of a class with CTRL.LAUNCH set and a descriptor with FLAGS.LAUNCH is released at the position whose SFD time is nearest its launch time. Each position owns the half-open interval from half way to the previous position up to, but not including, half way to the next one. At 25 Gb/s, for a decision that sees time ahead T and byte time b, the lane-4 position of that word has SFD time T + 3b and owns [T + b, T + 5b), and its lane-0 position has SFD time T + 7b and owns [T + 5b, T + 9b).
+The possible SFD times are the start positions: two per valid word (lane 0 and lane 4 starts), 1.28 ns apart at 25 Gb/s and the nominal rate. A frame of a class with CTRL.LAUNCH set and a descriptor with FLAGS.LAUNCH is released at the position whose SFD time is nearest its launch time. Each position owns the half-open interval from half way to the previous position up to, but not including, half way to the next one. At 25 Gb/s, for a decision that sees time ahead T and byte time b, the lane-4 position of that word has SFD time T + 3b and owns [T + b, T + 5b), and its lane-0 position has SFD time T + 7b and owns [T + 5b, T' + b'), where T' and b' are the time ahead and byte time of the next word. Where two positions have SFD times s1 < s2 and the interval rule needs their midpoint (at 10 Gb/s, and across a rate change), the boundary is ceil((s1 + s2) / 2) in units of 2^-32 ns, so a launch time exactly on a midpoint belongs to the later position.
 
 At the nominal rate this places every SFD within +/-0.64 ns of its launch time. With a positive rate adjustment the positions are more than 1.28 ns of clock time apart, and the bound becomes a quarter of the increment (0.64064 ns at +1000 ppm). At 10 Gb/s only valid words carry positions, the largest distance between positions is 4.48 ns, and the bound is +/-2.24 ns.
 
