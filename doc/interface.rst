@@ -893,7 +893,7 @@ Cycles are counted from the hard reset. Cycle 0 is the first cycle in which ``rs
 
 The clock keeps two copies. Time now is what software reads and what every timestamp uses. Time ahead runs exactly A = TX_LATENCY + SCHED_DEPTH cycles ahead of time now, so the value of time ahead in cycle t equals the value of time now in cycle t + A. The scheduler and the gate-list cycle timer use time ahead.
 
-An adjustment (a new increment, a rate in ppb, a step, a slew or a set) whose register write completes its last address or data handshake in cycle w reaches time ahead in cycle w + 10 and time now exactly A cycles later, in cycle w + 10 + A. Four of the ten cycles are the register block and six are the pipelined carries of the clock adders. A new increment is used for the first time in the cycle the adjustment reaches each copy. A frame that is already released is therefore timed and timestamped against one consistent clock. The write response of an adjustment is held until the adjustment has reached time now, and the register block accepts no other access meanwhile, so at most one adjustment is in flight. A slew of M = abs(SLEW_NS) nanoseconds runs for N = max(SLEW_CYCLES, M) cycles. In its k-th cycle (k = 1 to N) one nanosecond is added, or removed for a negative slew, when floor(k x M / N) is greater than floor((k - 1) x M / N). A slew therefore never moves the clock by more than one nanosecond in a cycle, and the clock stays monotonic. A new slew replaces one that is still running. A rate written through ADJ_PPB gives the increment nominal + round-half-up(nominal x ppb / 10^9) in 2^-32 ns.
+An adjustment (a new increment, a rate in ppb, a step, a slew or a set) whose register write completes its last address or data handshake in cycle w reaches time ahead in cycle w + 10 and time now exactly A cycles later, in cycle w + 10 + A. The ten cycles cover the register block and the pipelined carries of the clock adders. A new increment is used for the first time in the cycle the adjustment reaches each copy. A frame that is already released is therefore timed and timestamped against one consistent clock. The write response of an adjustment is held until the adjustment has reached time now, and the register block accepts no other access meanwhile, so at most one adjustment is in flight. A slew of M = abs(SLEW_NS) nanoseconds runs for N = max(SLEW_CYCLES, M) cycles. In its k-th cycle (k = 1 to N) one nanosecond is added, or removed for a negative slew, when floor(k x M / N) is greater than floor((k - 1) x M / N). A slew therefore never moves the clock by more than one nanosecond in a cycle, and the clock stays monotonic. A new slew replaces one that is still running. A rate written through ADJ_PPB gives the increment nominal + round-half-up(nominal x ppb / 10^9) in 2^-32 ns.
 
 A step or rate change that arrives while a released frame is still on the wire is held until time ahead reaches the end of the last released frame, and is then applied before the next release decision (and to time now A cycles later). This keeps the tail of a frame inside the gate window that its release was checked against. The hold ends at most one maximum frame time (1.64 us at 10 Gb/s) after the write.
 
