@@ -18,6 +18,7 @@ mkdir -p "$objdir" "$workdir"
   flock 9
   echo "verilator --binary -f $filelist --top-module $top -Mdir $objdir"
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    --output-split 20000 --output-split-cfuncs 1000 \
     --x-assign unique --x-initial unique -j 2 \
     -f "$filelist" --top-module "$top" -Mdir "$objdir" >"$objdir/build.log" 2>&1
   status=$?
