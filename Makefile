@@ -27,7 +27,7 @@ ifneq ($(TEST),)
   TEST_SELECT = --test $(TEST) $(if $(SEED),--seed $(SEED))
 endif
 
-.PHONY: all lint test elab model synth pnr mutants clean
+.PHONY: all lint test elab model formal synth pnr mutants clean
 
 all: lint elab test
 
@@ -44,6 +44,12 @@ test:
 
 elab:
 	$(ELAB_CMD) $(FILELIST) $(TOP) $(MACRO_DIR) $(BUILD)/elab
+
+formal:
+	bash dv/formal/gcm/run_formal.sh $(BUILD)/formal/gcm
+	rm -rf $(BUILD)/formal/pn
+	cd dv/formal/secy_rx && sby -f -d $(abspath $(BUILD))/formal/pn pn.sby
+	grep -q "DONE (PASS" $(BUILD)/formal/pn/logfile.txt
 
 model:
 	$(MODEL_CMD) dv/murphi $(BUILD)/model
