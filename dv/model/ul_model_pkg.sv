@@ -92,12 +92,12 @@ package ul_model_pkg;
   // ---------------------------------------------------------------------
   // Clock: time now per cycle
   // ---------------------------------------------------------------------
-  // Cycle numbering: cycle 0 is the first clock period after the rising
-  // edge at which rst_n is first sampled high. Time now is zero in cycle -1
-  // and cycle c holds time_now(c - 1) plus the increment of cycle c.
-  // An adjustment whose data handshake is in cycle w reaches time now in
-  // cycle w + ADJUST_DELAY + AHEAD_CYCLES.
-  localparam int unsigned ADJUST_DELAY = 6;
+  // Cycle 0 is the first cycle in which rst_n is high. Time now is zero in
+  // cycles 0, 1 and 2 and grows by the increment from cycle 3 on. An
+  // adjustment whose last address or data handshake is in cycle w reaches
+  // time ahead in cycle w + ADJUST_DELAY and time now AHEAD_CYCLES later.
+  localparam int unsigned ADJUST_DELAY = 10;
+  localparam longint CLOCK_START_CYCLE = 2;
 
   class ul_clock_model;
     typedef struct {
@@ -117,8 +117,6 @@ package ul_model_pkg;
     segment_t segments[$];
     slew_t slews[$];
     int unsigned ahead_cycles;
-    // Cycles by which time zero is moved later than cycle -1
-    longint anchor;
 
     function new(int unsigned ahead = AHEAD_CYCLES);
       ahead_cycles = ahead;
@@ -130,7 +128,7 @@ package ul_model_pkg;
       segment_t first;
       segments.delete();
       slews.delete();
-      first.start = -1 + anchor;
+      first.start = CLOCK_START_CYCLE;
       first.base = '0;
       first.step = longint'(INCR_NOMINAL);
       first.rate = INCR_NOMINAL;
@@ -144,15 +142,10 @@ package ul_model_pkg;
       return 0;
     endfunction
 
-    // Time zero in cycle anchor - 1, for a design that starts its clock later
-    function void set_anchor(longint cycles);
-      anchor = cycles;
-      reset();
-    endfunction
-
     // Time now in a cycle
     function mtime_t now(longint cycle);
       int i;
+      if (cycle < CLOCK_START_CYCLE) return '0;
       i = find(cycle);
       return mtime_add(mtime_add(segments[i].base, (cycle - segments[i].start) * segments[i].step),
                        slewed(cycle) <<< 32);
@@ -255,7 +248,7 @@ package ul_model_pkg;
       while (i > 0 && segments[i].base > t) i--;
       if (segments[i].step <= 0) return segments[i].start;
       c = segments[i].start + mtime_diff(t, segments[i].base) / segments[i].step;
-      while (c > -1 && now(c) > t) c--;
+      while (c > CLOCK_START_CYCLE && now(c) > t) c--;
       while (now(c + 1) <= t) c++;
       return c;
     endfunction
@@ -573,12 +566,13 @@ package ul_model_pkg;
         verdict = (validate == VALIDATE_STRICT) ? RX_V_NO_TAG : RX_V_UNTAGGED;
         deliver = (validate != VALIDATE_STRICT);
       end else if (f.bad_tag) verdict = RX_V_BAD_TAG;
-      else if (f.sc < 0 || !rx_sc[f.sc].enable || !rx_in_use[sa] || !rx_installed[sa]) begin
-        if (validate == VALIDATE_STRICT || f.c_bit) verdict = RX_V_NO_SA;
-        else begin
-          verdict = RX_V_UNUSED_SA;
-          deliver = 1;
-        end
+      else if (f.sc < 0 || !rx_sc[f.sc].enable) begin
+        // Unknown SCI
+        verdict = RX_V_NO_SA;
+        deliver = (validate != VALIDATE_STRICT) && !f.c_bit;
+      end else if (!rx_in_use[sa] || !rx_installed[sa]) begin
+        verdict = (validate == VALIDATE_STRICT || f.c_bit) ? RX_V_NOT_USING_SA : RX_V_UNUSED_SA;
+        deliver = (validate != VALIDATE_STRICT) && !f.c_bit;
       end else if (validate == VALIDATE_DISABLED) begin
         verdict = f.c_bit ? RX_V_NOT_VALID : RX_V_UNCHECKED;
         deliver = !f.c_bit;

@@ -7,7 +7,7 @@ carries ES = 1, so its SCI is the source MAC address followed by port 1 (IEEE St
 9.9). Output lines, one item each:
 
   key   SC AN SUITE KEY(64 hex, a 128-bit key left-aligned) SSCI SALT INIT_PN
-  rxsc  SC SCI
+  rxsc  SC SCI OFFSET (0, 1 or 2 for a confidentiality offset of 0, 30 or 50 bytes)
   frame SC AN PN_LOW SENDER_PN TAGGED C E ICV_INTACT RING PLAIN WIRE
 
 PLAIN is the frame that is delivered and WIRE the frame on the wire, both without FCS. SC is -1
@@ -21,6 +21,9 @@ import sys
 
 from scapy.all import Ether, Raw
 from scapy.contrib.macsec import MACsec, MACsecSA
+
+THROUGHPUT_SHORT = 400
+THROUGHPUT_RANDOM = 120
 
 CASES = ("macsec_bidir", "throughput", "b2b_sc_an", "ghash_density", "rx_replay")
 
@@ -121,7 +124,8 @@ class Writer:
                 if sa.sc >= 0:
                     handle.write(sa.key_line() + "\n")
                     if sa.sc not in seen:
-                        handle.write(f"rxsc {sa.sc} {sa.sci:016x}\n")
+                        offset_code = {0: 0, 30: 1, 50: 2}[sa.offset]
+                        handle.write(f"rxsc {sa.sc} {sa.sci:016x} {offset_code}\n")
                         seen.add(sa.sc)
             for line in self.lines:
                 handle.write(line + "\n")
@@ -166,9 +170,11 @@ def case_throughput(rng):
     for sa in sas:
         sa.next_pn = 1
         out.add_sa(sa)
-    for index in range(600):
+    # Short frames first, then random lengths; the testbench splits them at THROUGHPUT_SHORT
+    for index in range(THROUGHPUT_SHORT + THROUGHPUT_RANDOM):
         sa = sas[index % 4]
-        frame = make_frame(rng, 60, index % 4, False, sa.mac)
+        length = 60 if index < THROUGHPUT_SHORT else random_length(rng)
+        frame = make_frame(rng, length, index % 4, False, sa.mac)
         out.frame(sa, frame, sa.next_pn)
         sa.next_pn += 1
     return out

@@ -338,6 +338,8 @@ module tb_axi_mem
       if (!(rvalid === 1'b1 && rready !== 1'b1)) begin
         int candidates[$];
         rvalid <= 1'b0;
+        // Start each cycle's choice afresh, the queue is static in this block
+        candidates.delete();
         if (current_read < 0 || chance(interleave)) begin
           foreach (reads[i]) begin
             bit older;

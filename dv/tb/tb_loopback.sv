@@ -135,7 +135,7 @@ module tb_loopback;
     int status;
     string out_dir;
     void'($value$plusargs("test_name=%s", test_name));
-    out_dir = "build/test/top_out/loopback";
+    out_dir = default_out_dir(test_name);
     void'($value$plusargs("out=%s", out_dir));
     void'($system({"mkdir -p ", out_dir}));
     monitor.pcap_open({out_dir, "/loopback.pcap"});

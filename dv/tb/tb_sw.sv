@@ -33,6 +33,10 @@ module tb_sw
   logic [39:0] gather_next = GATHER_BASE;
   int next_cookie = 1;
   int errors;
+  // Set to post descriptors without moving TAIL, for tx_flush_tails to start them at once
+  bit hold_tail;
+  // Rings that init_block leaves without posted buffers
+  bit rx_ring_no_buffers[RX_RINGS];
 
   tb_tx_post posts[$];
   tb_tx_post by_cookie[int];
@@ -102,7 +106,7 @@ module tb_sw
     rate10 = rate_10g;
     csr_write(REG_CTRL, 32'(rate_10g) << CTRL_RATE_10G);
     setup_txc();
-    for (int r = 0; r < RX_RINGS; r++) setup_rx_ring(r);
+    for (int r = 0; r < RX_RINGS; r++) setup_rx_ring(r, !rx_ring_no_buffers[r]);
     csr_write(REG_CTRL, (32'(rate_10g) << CTRL_RATE_10G) | (1 << CTRL_TX_ENABLE)
               | (1 << CTRL_RX_ENABLE));
   endtask
@@ -128,8 +132,8 @@ module tb_sw
     txc_head = 0;
   endtask
 
-  // Receive ring with every buffer but one posted
-  task automatic setup_rx_ring(int r);
+  // Receive ring with every buffer but one posted, or none
+  task automatic setup_rx_ring(int r, bit post_buffers = 1);
     logic [15:0] base;
     logic [39:0] bufring;
     logic [39:0] cplring;
@@ -145,7 +149,7 @@ module tb_sw
     end
     rx_cpl_head[r] = 0;
     rx_last_buf[r] = 0;
-    rx_buf_tail[r] = RX_BUF_RING_SIZE - 1;
+    rx_buf_tail[r] = post_buffers ? RX_BUF_RING_SIZE - 1 : 0;
     csr_write_list('{base + RXR_CTRL, base + RXR_BUF_ADDR_L, base + RXR_BUF_ADDR_H,
                      base + RXR_BUF_SIZE, base + RXR_CPL_ADDR_L, base + RXR_CPL_ADDR_H,
                      base + RXR_CPL_SIZE, base + RXR_CPL_HEAD, base + RXR_CTRL,
@@ -222,10 +226,12 @@ module tb_sw
     secy_model.tx_in_use[4*sc+an] = in_use;
   endtask
 
-  task automatic rx_sc_config(int sc, logic [63:0] sci, bit enable = 1);
+  task automatic rx_sc_config(int sc, logic [63:0] sci, bit enable = 1,
+                              conf_offset_e offset = OFFSET_0);
     logic [15:0] base;
     base = REG_RX_SC_TABLE + 16'(RX_SC_STRIDE * sc);
-    csr_write_list('{base, base + 4, base + 8}, '{32'(enable), sci[31:0], sci[63:32]});
+    csr_write_list('{base, base + 4, base + 8},
+                   '{32'(enable) | (32'(offset) << 8), sci[31:0], sci[63:32]});
     secy_model.rx_sc[sc].enable = enable;
     secy_model.rx_sc[sc].sci = sci;
   endtask
@@ -445,8 +451,40 @@ module tb_sw
     post.post_cycle = tb_top.cycle;
     posts.push_back(post);
     by_cookie[post.cookie] = post;
-    csr_write(REG_TXR_BASE + 16'(TXR_STRIDE * queue) + TXR_TAIL, tx_tail[queue]);
+    if (!hold_tail) csr_write(REG_TXR_BASE + 16'(TXR_STRIDE * queue) + TXR_TAIL, tx_tail[queue]);
   endtask
+
+  // Move every class's TAIL to what has been posted
+  task automatic tx_flush_tails();
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      csr_write(REG_TXR_BASE + 16'(TXR_STRIDE * c) + TXR_TAIL, tx_tail[c]);
+    end
+  endtask
+
+  // Completion records in host memory from the ring start, up to the first empty slot
+  function automatic void tx_records_in_memory(output tx_cpl_t records[$]);
+    records.delete();
+    for (int i = 0; i < TXC_RING_SIZE; i++) begin
+      tx_cpl_t c;
+      c = tx_cpl_t'(tb_top.mem.read_word(TXC_RING_BASE + 40'(32 * i), 32));
+      if (c.cookie == 0) break;
+      records.push_back(c);
+    end
+  endfunction
+
+  // Clear the completion ring memory so that old records are not read again
+  function automatic void tx_clear_record_memory();
+    for (int i = 0; i < TXC_RING_SIZE; i++) tb_top.mem.write_word(TXC_RING_BASE + 40'(32 * i), 32, '0);
+  endfunction
+
+  // Forget ring positions after a TX soft reset, which sets HEAD, TAIL, TXC_HEAD and TXC_TAIL to 0
+  function automatic void tx_after_soft_reset();
+    foreach (tx_tail[c]) begin
+      tx_tail[c] = 0;
+      tx_head[c] = 0;
+    end
+    txc_head = 0;
+  endfunction
 
   // Read every new transmit completion record
   task automatic tx_poll();

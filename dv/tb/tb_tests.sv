@@ -36,6 +36,7 @@ module tb_tests
   rx_stim_frame stim_frames[$];
   rx_stim_key stim_keys[$];
   logic [63:0] stim_sci[int];
+  conf_offset_e stim_offset[int];
   rx_stim_frame rx_expected[RX_RINGS][$];
   int tx_frames_checked;
   int rx_frames_checked;
@@ -124,6 +125,7 @@ module tb_tests
     stim_frames.delete();
     stim_keys.delete();
     stim_sci.delete();
+    stim_offset.delete();
     if (fd == 0) begin
       fail($sformatf("cannot open receive stimulus %s", path));
       return;
@@ -144,10 +146,12 @@ module tb_tests
         stim_keys.push_back(k);
       end else if (kind == "rxsc") begin
         int sc;
+        int offset;
         logic [63:0] sci;
-        n = $sscanf(line, "rxsc %d %h", sc, sci);
-        if (n != 2) fail($sformatf("bad rxsc line in %s: %s", path, line));
+        n = $sscanf(line, "rxsc %d %h %d", sc, sci, offset);
+        if (n != 3) fail($sformatf("bad rxsc line in %s: %s", path, line));
         stim_sci[sc] = sci;
+        stim_offset[sc] = conf_offset_e'(offset);
       end else if (kind == "frame") begin
         rx_stim_frame f;
         int has_tag;
@@ -180,7 +184,7 @@ module tb_tests
 
   // Install the stimulus keys and put their SAs in use
   task automatic rx_install_stim_keys();
-    foreach (stim_sci[sc]) tb_top.sw.rx_sc_config(sc, stim_sci[sc]);
+    foreach (stim_sci[sc]) tb_top.sw.rx_sc_config(sc, stim_sci[sc], 1'b1, stim_offset[sc]);
     foreach (stim_keys[i]) tb_top.sw.rx_sa_config(stim_keys[i].sc, stim_keys[i].an, 1'b0, stim_keys[i].suite);
     tb_top.sw.sa_commit();
     foreach (stim_keys[i]) begin
@@ -351,6 +355,8 @@ module tb_tests
   task automatic tx_check_all(bit expect_all_ok = 1);
     string sfd_index[string];
     tb_top.sw.tx_wait_all();
+    // A record can be written before its frame reaches the pins, so wait for the frames
+    for (int i = 0; i < 20000 && tb_top.pcs_tx.frames.size() < count_ok(); i++) @(posedge clk);
     repeat (200) @(posedge clk);
     foreach (tb_top.pcs_tx.frames[i]) begin
       sfd_index[$sformatf("%h", tb_top.pcs_tx.frames[i].sfd_time)] = $sformatf("%0d", i);
@@ -454,9 +460,15 @@ module tb_tests
                        p.cookie, mtime_str(p.launch_time), w.sfd_cycle, w.sfd_lane,
                        mtime_str(w.sfd_time), expect_cycle, expect_lane));
       end
+      // At 25 Gb/s a lane-0 position owns up to T' + b', which is 2b plus the remainder of
+      // incr / 8 past its SFD time, so the bound is that rather than a plain quarter increment
       tolerance = rate10 ? LAUNCH_TOL_10G : LAUNCH_TOL_25G;
-      if (!rate10 && clock_model.incr_at(w.sfd_cycle) > INCR_NOMINAL) begin
-        tolerance = longint'(clock_model.incr_at(w.sfd_cycle) >> 2);
+      if (!rate10) begin
+        longint b;
+        longint incr;
+        incr = longint'(clock_model.incr_at(w.sfd_cycle));
+        b = longint'(byte_time(clock_model.incr_at(w.sfd_cycle), 1'b0));
+        tolerance = 2 * b + (incr - 8 * b);
       end
       if (diff > tolerance) begin
         fail($sformatf("cookie %0d: SFD %.4f ns from its launch time, bound %.4f ns", p.cookie,
@@ -631,14 +643,74 @@ module tb_tests
     end
   endtask
 
-  // Line-rate MACsec in both directions at random memory latency
+  // Wire rate of transmitted frames from one index to another, frame start to frame start
+  function automatic real tx_rate(int first, int last);
+    longint bytes;
+    longint cycles;
+    bytes = 0;
+    if (last <= first) return 0.0;
+    for (int i = first; i < last; i++) begin
+      bytes += tb_top.pcs_tx.frames[i].data.size() + PREAMBLE_BYTES + GAP_BYTES;
+    end
+    cycles = tb_top.pcs_tx.frames[last].start_cycle - tb_top.pcs_tx.frames[first].start_cycle;
+    if (cycles <= 0) return 0.0;
+    return real'(bytes) * 8.0 / (real'(cycles) * real'(CLK_PERIOD_PS) / 1000.0);
+  endfunction
+
+  // Offered receive rate of stimulus frames, SFD to SFD
+  function automatic real rx_rate(int first, int last);
+    longint bytes;
+    longint cycles;
+    bytes = 0;
+    if (last <= first) return 0.0;
+    for (int i = first; i < last; i++) bytes += stim_frames[i].wire_bytes.size() + 4 + PREAMBLE_BYTES + GAP_BYTES;
+    cycles = stim_frames[last].sent.sfd_cycle - stim_frames[first].sent.sfd_cycle;
+    if (cycles <= 0) return 0.0;
+    return real'(bytes) * 8.0 / (real'(cycles) * real'(CLK_PERIOD_PS) / 1000.0);
+  endfunction
+
+  // Post frames with TAIL held, then start every class and the receive stream together
+  task automatic throughput_phase(int tx_count, bit short_frames, int rx_first, int rx_count,
+                                  output int wire_first, output int wire_last);
+    tb_top.sw.hold_tail = 1;
+    if (short_frames) begin
+      for (int i = 0; i < tx_count; i++) begin
+        byte unsigned frame[$];
+        tb_tx_post post;
+        random_frame(60, -1, 0, frame);
+        tb_top.sw.tx_send(i % 8, 1'b0, '0, (i % 4) + 1, 1'b1, frame, -1, post);
+      end
+    end else begin
+      tx_random_frames(tx_count, 60, 1996, 1'b1);
+    end
+    tb_top.sw.hold_tail = 0;
+    wire_first = tb_top.pcs_tx.frames.size();
+    fork
+      tb_top.sw.tx_flush_tails();
+      rx_send_stim(rx_first, rx_count);
+    join
+    tb_top.sw.tx_wait_all();
+    while (tb_top.pcs_rx.busy()) @(posedge clk);
+    repeat (400) @(posedge clk);
+    wire_last = tb_top.pcs_tx.frames.size() - 1;
+  endtask
+
+  // Line-rate MACsec in both directions at random memory latency, short frames then random lengths
+  localparam int THROUGHPUT_SHORT = 400;
+  localparam int THROUGHPUT_SHORT_TX = 320;
+  localparam int THROUGHPUT_RANDOM_TX = 64;
+
   task automatic test_throughput();
-    longint first_cycle;
-    longint last_cycle;
-    longint wire_bytes;
-    real tx_gbps;
-    real rx_gbps;
+    int short_first;
+    int short_last;
+    int random_first;
+    int random_last;
+    real tx_short;
+    real tx_random;
+    real rx_short;
+    real rx_random;
     logic [31:0] drops;
+    logic [31:0] cause;
     set_memory_random(1);
     tb_top.mem.stall_r = 0;
     tb_top.mem.stall_w = 0;
@@ -647,49 +719,40 @@ module tb_tests
     load_stim("throughput");
     rx_install_stim_keys();
     tb_top.sw.rx_secy_config(VALIDATE_STRICT, 1'b1, 0);
-    fork
-      begin
-        for (int i = 0; i < 320; i++) begin
-          byte unsigned frame[$];
-          tb_tx_post post;
-          random_frame(60, -1, 0, frame);
-          tb_top.sw.tx_send(i % 8, 1'b0, '0, (i % 4) + 1, 1'b1, frame, -1, post);
-        end
-        tx_random_frames(60, 60, 1996, 1'b1);
-      end
-      rx_send_stim();
-    join
+
+    $display("%s: 64-byte stream, %0d transmit and %0d receive frames", name, THROUGHPUT_SHORT_TX,
+             THROUGHPUT_SHORT);
+    throughput_phase(THROUGHPUT_SHORT_TX, 1'b1, 0, THROUGHPUT_SHORT, short_first, short_last);
+    $display("%s: random-length stream, %0d transmit and %0d receive frames", name,
+             THROUGHPUT_RANDOM_TX, stim_frames.size() - THROUGHPUT_SHORT);
+    throughput_phase(THROUGHPUT_RANDOM_TX, 1'b0, THROUGHPUT_SHORT,
+                     stim_frames.size() - THROUGHPUT_SHORT, random_first, random_last);
+
+    // Skip the pipeline fill at the start of each stream
+    tx_short = tx_rate(short_first + 20, short_last);
+    tx_random = tx_rate(random_first + 4, random_last);
+    rx_short = rx_rate(0, THROUGHPUT_SHORT - 1);
+    rx_random = rx_rate(THROUGHPUT_SHORT, stim_frames.size() - 1);
+    $display("%s: 64-byte stream: transmit %.3f Gb/s over frames %0d to %0d, receive offered %.3f Gb/s",
+             name, tx_short, short_first + 20, short_last, rx_short);
+    $display("%s: random-length stream: transmit %.3f Gb/s over frames %0d to %0d, receive offered %.3f Gb/s",
+             name, tx_random, random_first + 4, random_last, rx_random);
+    if (tx_short < 24.75) fail($sformatf("64-byte transmit rate %.3f Gb/s is below 25 Gb/s", tx_short));
+    if (tx_random < 24.75) fail($sformatf("random-length transmit rate %.3f Gb/s is below 25 Gb/s", tx_random));
+    if (rx_short < 24.75 || rx_random < 24.75) begin
+      fail($sformatf("the receive stimulus was offered at %.3f and %.3f Gb/s, below 25 Gb/s", rx_short,
+                     rx_random));
+    end
+
+    // Every receive frame delivered, none dropped or overrun
     rx_check_all(6000);
     tx_check_all();
-
-    // Transmit rate over the fixed-length part, skipping the pipeline fill
-    first_cycle = 0;
-    last_cycle = 0;
-    wire_bytes = 0;
-    foreach (tb_top.pcs_tx.frames[i]) begin
-      if (i == 20) first_cycle = tb_top.pcs_tx.frames[i].start_cycle;
-      if (i > 20 && i < 300) begin
-        wire_bytes += tb_top.pcs_tx.frames[i-1].data.size() + PREAMBLE_BYTES + GAP_BYTES;
-        last_cycle = tb_top.pcs_tx.frames[i].start_cycle;
-      end
-    end
-    tx_gbps = (last_cycle > first_cycle)
-            ? real'(wire_bytes) * 8.0 / (real'(last_cycle - first_cycle) * 2.56) : 0.0;
-    rx_gbps = 0.0;
-    if (stim_frames.size() > 1) begin
-      longint bytes;
-      bytes = 0;
-      foreach (stim_frames[i]) if (i > 0) bytes += stim_frames[i-1].wire_bytes.size() + 4 + 20;
-      rx_gbps = real'(bytes) * 8.0
-              / (real'(stim_frames[$].sent.sfd_cycle - stim_frames[0].sent.sfd_cycle) * 2.56);
-    end
-    $display("%s: transmit %.3f Gb/s on the wire (64-byte MACsec frames), receive offered %.3f Gb/s",
-             name, tx_gbps, rx_gbps);
-    if (tx_gbps < 24.75) fail($sformatf("transmit rate %.3f Gb/s is below 25 Gb/s", tx_gbps));
     for (int r = 0; r < RX_RINGS; r++) begin
       tb_top.sw.csr_read(REG_RXR_BASE + 16'(RXR_STRIDE * r) + RXR_DROPS, drops);
       if (drops != 0) fail($sformatf("ring %0d dropped %0d frames", r, drops));
     end
+    tb_top.sw.csr_read(REG_IRQ_RX_CAUSE, cause);
+    if (cause[3]) fail("IRQ_RX_CAUSE shows a receive overrun");
   endtask
 
   // Receive timestamps bit for bit, both start lanes, error frames between
@@ -842,8 +905,8 @@ module tb_tests
     if (value !== ID_VALUE || resp !== AXI_RESP_OKAY) begin
       fail($sformatf("read in the first cycle after reset returned %08h, response %0d", value, resp));
     end
-    // Offered as rst_n rises, so the handshake is in the first cycle out of reset
-    if (handshake != 0) fail($sformatf("ID read handshake in cycle %0d, expected cycle 0", handshake));
+    // Offered in cycle 0, the first with rst_n high; ready comes from a flop, so cycle 1
+    if (handshake != 1) fail($sformatf("ID read handshake in cycle %0d, expected cycle 1", handshake));
 
     // Clean traffic after the reset, in a fresh capture
     tb_top.pcs_tx.pcap_close();
@@ -866,21 +929,20 @@ module tb_tests
     tx_check_all();
   endtask
 
-  // A time snapshot lies between the model's time at the read's address and data handshakes
+  // A time snapshot is time now of the cycle after the read's address handshake
   task automatic check_time_read();
     mtime_t value;
     longint first;
     longint last;
     tb_top.sw.phc_read(value, first, last);
-    if (value < clock_model.now(first) || value > clock_model.now(last)) begin
-      fail($sformatf("time read %s lies outside the model's %s to %s (cycles %0d to %0d), %.2f cycles from the first",
-                     mtime_str(value), mtime_str(clock_model.now(first)),
-                     mtime_str(clock_model.now(last)), first, last,
-                     real'(mtime_diff(value, clock_model.now(first)))
-                     / real'(clock_model.incr_at(first))));
+    if (value != clock_model.now(first + 1)) begin
+      fail($sformatf("time read %s, model %s (address handshake in cycle %0d, %.2f cycles apart)",
+                     mtime_str(value), mtime_str(clock_model.now(first + 1)), first,
+                     real'(mtime_diff(value, clock_model.now(first + 1)))
+                     / real'(clock_model.incr_at(first + 1))));
     end else begin
-      $display("%s: time read %s within the model's window, cycles %0d to %0d", name,
-               mtime_str(value), first, last);
+      $display("%s: time read %s equals the model, address handshake in cycle %0d", name,
+               mtime_str(value), first);
     end
   endtask
 
@@ -922,10 +984,9 @@ module tb_tests
       longint last;
       tb_top.sw.phc_step(steps[i]);
       tb_top.sw.phc_read(value, first, last);
-      if (value < clock_model.now(first) || value > clock_model.now(last)) begin
-        fail($sformatf("step %0d ns: time read %s, model %s to %s over the read", steps[i],
-                       mtime_str(value), mtime_str(clock_model.now(first)),
-                       mtime_str(clock_model.now(last))));
+      if (value != clock_model.now(first + 1)) begin
+        fail($sformatf("step %0d ns: time read %s, model %s (address handshake in cycle %0d)",
+                       steps[i], mtime_str(value), mtime_str(clock_model.now(first + 1)), first));
       end
     end
     tb_top.sw.csr_write(REG_PHC_ADJ_PPB, 32'(2_000_000), AXI_RESP_SLVERR);
@@ -948,6 +1009,385 @@ module tb_tests
     end
   endtask
 
+  // Poll STATUS until a soft reset has finished; return the cycle of the read that saw it end
+  task automatic wait_soft_reset(int status_bit, output longint seen_cycle);
+    logic [31:0] status;
+    for (int i = 0; i < 20000; i++) begin
+      tb_top.sw.csr_read(REG_STATUS, status);
+      if (!status[status_bit]) begin
+        seen_cycle = tb_top.csr.r_cycle;
+        return;
+      end
+    end
+    fail($sformatf("STATUS bit %0d stayed set", status_bit));
+    seen_cycle = -1;
+  endtask
+
+  // TX soft reset at a random point of plain and MACsec traffic
+  task automatic test_tx_soft_reset();
+    int reset_after;
+    longint seen;
+    logic [31:0] value;
+    logic [31:0] ctrl;
+    tx_cpl_t records[$];
+    int ok_records;
+    bit seen_cookie[int];
+    set_memory_random(1);
+    start();
+    tx_macsec_all_scs();
+    reset_after = 1000 + int'($urandom_range(4000));
+    $display("%s: TX soft reset after %0d cycles of traffic", name, reset_after);
+    fork
+      begin
+        fork
+          tx_random_frames(80, 60, 1996, 1'b1);
+        join_none
+        repeat (reset_after) @(posedge clk);
+        disable fork;
+      end
+    join
+    tb_top.sw.csr_read(REG_CTRL, ctrl);
+    tb_top.sw.csr_write(REG_CTRL, ctrl | (1 << CTRL_TX_SOFT_RESET));
+    wait_soft_reset(STATUS_TX_IN_RESET, seen);
+    $display("%s: STATUS shows the TX soft reset ended, read in cycle %0d", name, seen);
+
+    // Registers that the reset clears, read at once
+    tb_top.sw.csr_read(REG_CTRL, value);
+    if (value[CTRL_TX_SOFT_RESET]) fail("CTRL.TX_SOFT_RESET still reads 1 after STATUS cleared");
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      tb_top.sw.csr_read(REG_TXR_BASE + 16'(TXR_STRIDE * c) + TXR_HEAD, value);
+      if (value[15:0] != 0) fail($sformatf("class %0d HEAD %0d after the TX soft reset", c, value[15:0]));
+      tb_top.sw.csr_read(REG_TXR_BASE + 16'(TXR_STRIDE * c) + TXR_TAIL, value);
+      if (value[15:0] != 0) fail($sformatf("class %0d TAIL %0d after the TX soft reset", c, value[15:0]));
+    end
+    tb_top.sw.csr_read(REG_TXC_TAIL, value);
+    if (value[15:0] != 0) fail($sformatf("TXC_TAIL %0d after the TX soft reset", value[15:0]));
+
+    // Records written before the reset belong to posted frames, once each, OK ones on the wire
+    repeat (200) @(posedge clk);
+    tb_top.sw.tx_records_in_memory(records);
+    ok_records = 0;
+    foreach (records[i]) begin
+      tb_tx_post p;
+      if (!tb_top.sw.by_cookie.exists(int'(records[i].cookie))) begin
+        fail($sformatf("record %0d has unknown cookie %0d", i, records[i].cookie));
+        continue;
+      end
+      if (seen_cookie.exists(int'(records[i].cookie))) fail($sformatf("cookie %0d completed twice", records[i].cookie));
+      seen_cookie[int'(records[i].cookie)] = 1;
+      if (records[i].status == TX_ST_OK) ok_records++;
+      else fail($sformatf("cookie %0d completed with status %0d", records[i].cookie, records[i].status));
+    end
+    if (tb_top.pcs_tx.frames.size() < ok_records) begin
+      fail($sformatf("%0d OK records but only %0d frames on the wire", ok_records, tb_top.pcs_tx.frames.size()));
+    end
+    $display("%s: %0d frames posted, %0d completed before the reset, %0d on the wire, the rest cleared",
+             name, tb_top.sw.posts.size(), records.size(), tb_top.pcs_tx.frames.size());
+
+    // Fresh traffic after the reset; the PN model follows the frames that were sent
+    foreach (tb_top.sw.posts[i]) begin
+      tb_tx_post p;
+      p = tb_top.sw.posts[i];
+      if (seen_cookie.exists(p.cookie)) begin
+        tx_cpl_t c;
+        foreach (records[k]) if (int'(records[k].cookie) == p.cookie) c = records[k];
+        p.done = 1;
+        p.status = int'(c.status);
+        p.pn = c.pn;
+        p.an = int'(c.an);
+      end
+    end
+    tx_model_pn_after_reset();
+    tb_top.pcs_tx.pcap_close();
+    tb_top.pcs_tx.pcap_open({tb_top.out_dir, "/tx.pcap"});
+    tb_top.sw.posts.delete();
+    tb_top.sw.by_cookie.delete();
+    tb_top.sw.tx_after_soft_reset();
+    tb_top.sw.tx_clear_record_memory();
+    tb_top.pcs_tx.clear();
+    tb_top.sw.csr_write(REG_TXC_HEAD, 0);
+    tx_random_frames(24, 60, 1996, 1'b1);
+    tx_check_all();
+  endtask
+
+  // Frames that went on the wire before a TX soft reset used PNs without a readable record;
+  // take each SA's next PN from the block (SA_PN_SELECT), which software may read
+  task automatic tx_model_pn_after_reset();
+    for (int slot = 0; slot < TX_SAS; slot++) begin
+      logic [31:0] low;
+      logic [31:0] high;
+      if (!secy_model.tx_installed[slot]) continue;
+      tb_top.sw.csr_write(REG_SA_PN_SELECT, slot);
+      tb_top.sw.csr_read(REG_SA_PN_L, low);
+      tb_top.sw.csr_read(REG_SA_PN_H, high);
+      if ({high, low} < secy_model.tx_next_pn[slot]) begin
+        fail($sformatf("SA slot %0d next PN %0h went back from %0h", slot, {high, low},
+                       secy_model.tx_next_pn[slot]));
+      end
+      secy_model.tx_next_pn[slot] = {high, low};
+    end
+  endtask
+
+  // RX soft reset in the middle of receive traffic
+  task automatic test_rx_soft_reset();
+    int reset_after;
+    longint seen;
+    logic [31:0] value;
+    logic [31:0] ctrl;
+    set_memory_random(1);
+    start();
+    tb_top.sw.rx_secy_config(VALIDATE_DISABLED, 1'b1, 0);
+    for (int i = 0; i < 60; i++) void'(rx_send_plain(60 + int'($urandom_range(1900)), int'($urandom_range(7)), 0, 1, -1));
+    reset_after = 500 + int'($urandom_range(3000));
+    $display("%s: RX soft reset after %0d cycles of traffic", name, reset_after);
+    repeat (reset_after) @(posedge clk);
+    tb_top.sw.csr_read(REG_CTRL, ctrl);
+    tb_top.sw.csr_write(REG_CTRL, ctrl | (1 << CTRL_RX_SOFT_RESET));
+    wait_soft_reset(STATUS_RX_IN_RESET, seen);
+    $display("%s: STATUS shows the RX soft reset ended, read in cycle %0d", name, seen);
+    tb_top.sw.csr_read(REG_CTRL, value);
+    if (value[CTRL_RX_SOFT_RESET]) fail("CTRL.RX_SOFT_RESET still reads 1 after STATUS cleared");
+    for (int r = 0; r < RX_RINGS; r++) begin
+      logic [15:0] base;
+      base = REG_RXR_BASE + 16'(RXR_STRIDE * r);
+      tb_top.sw.csr_read(base + RXR_BUF_HEAD, value);
+      if (value[15:0] != 0) fail($sformatf("ring %0d BUF_HEAD %0d after the RX soft reset", r, value[15:0]));
+      tb_top.sw.csr_read(base + RXR_BUF_TAIL, value);
+      if (value[15:0] != 0) fail($sformatf("ring %0d BUF_TAIL %0d after the RX soft reset", r, value[15:0]));
+      tb_top.sw.csr_read(base + RXR_CPL_TAIL, value);
+      if (value[15:0] != 0) fail($sformatf("ring %0d CPL_TAIL %0d after the RX soft reset", r, value[15:0]));
+      tb_top.sw.csr_read(base + RXR_DROPS, value);
+      if (value != 0) fail($sformatf("ring %0d DROPS %0d after the RX soft reset", r, value));
+    end
+
+    // Let the rest of the stream pass, then post buffers again and check fresh frames
+    while (tb_top.pcs_rx.busy()) @(posedge clk);
+    repeat (200) @(posedge clk);
+    for (int r = 0; r < RX_RINGS; r++) rx_expected[r].delete();
+    for (int r = 0; r < RX_RINGS; r++) begin
+      tb_top.sw.csr_write(REG_RXR_BASE + 16'(RXR_STRIDE * r) + RXR_CTRL, 0);
+      tb_top.sw.setup_rx_ring(r);
+    end
+    for (int i = 0; i < 24; i++) void'(rx_send_plain(60 + int'($urandom_range(1900)), int'($urandom_range(7)), i % 5 == 0, 1, -1));
+    rx_check_all();
+  endtask
+
+  // A transmit SA taken out of use and put back keeps counting its PNs
+  task automatic test_sa_reenable_pn();
+    localparam int SC = 3;
+    localparam int AN = 1;
+    int first_count;
+    logic [31:0] low;
+    logic [31:0] high;
+    set_memory_random(0);
+    start();
+    tx_macsec_sc(SC, AN, SUITE_GCM_AES_128, 1'b1, 1'b1, OFFSET_0);
+    tb_top.sw.sa_commit();
+    first_count = 6 + int'($urandom_range(10));
+    for (int i = 0; i < first_count; i++) begin
+      byte unsigned frame[$];
+      tb_tx_post post;
+      random_frame(60 + int'($urandom_range(400)), -1, 0, frame);
+      tb_top.sw.tx_send(0, 1'b0, '0, SC, 1'b1, frame, -1, post);
+    end
+    tx_check_all();
+    foreach (tb_top.sw.posts[i]) begin
+      if (tb_top.sw.posts[i].pn != 64'(i + 1)) begin
+        fail($sformatf("frame %0d of the first run sent with PN %0h, expected %0h", i, tb_top.sw.posts[i].pn, i + 1));
+      end
+    end
+
+    tb_top.pcs_tx.clear();
+
+    // Out of use and back, without a key install
+    $display("%s: %0d frames sent, SA out of use and back in use", name, first_count);
+    tb_top.sw.tx_sa_config(SC, AN, 1'b0, SUITE_GCM_AES_128);
+    tb_top.sw.sa_commit();
+    tb_top.sw.tx_sa_config(SC, AN, 1'b1, SUITE_GCM_AES_128);
+    tb_top.sw.sa_commit();
+    tb_top.sw.csr_write(REG_SA_PN_SELECT, 4 * SC + AN);
+    tb_top.sw.csr_read(REG_SA_PN_L, low);
+    tb_top.sw.csr_read(REG_SA_PN_H, high);
+    if ({high, low} != 64'(first_count + 1)) begin
+      fail($sformatf("next PN reads %0h after the SA came back, expected %0h", {high, low}, first_count + 1));
+    end
+    for (int i = 0; i < 8; i++) begin
+      byte unsigned frame[$];
+      tb_tx_post post;
+      random_frame(60 + int'($urandom_range(400)), -1, 0, frame);
+      tb_top.sw.tx_send(0, 1'b0, '0, SC, 1'b1, frame, -1, post);
+    end
+    tx_check_all();
+    foreach (tb_top.sw.posts[i]) begin
+      if (i >= first_count && tb_top.sw.posts[i].pn != 64'(i + 1)) begin
+        fail($sformatf("frame %0d after the SA came back sent with PN %0h, expected %0h", i - first_count,
+                       tb_top.sw.posts[i].pn, i + 1));
+      end
+    end
+  endtask
+
+  // Post one launch-time frame and return its completion status, -1 when none came
+  task automatic post_launch(int cls, logic [63:0] sec, logic [31:0] ns, output tb_tx_post post);
+    byte unsigned frame[$];
+    random_frame(100, -1, 0, frame);
+    tb_top.sw.tx_send(cls, 1'b1, '0, 0, 1'b0, frame, -1, post);
+    // tx_send writes a launch time from mtime; overwrite the seconds and nanoseconds as given
+    begin
+      tx_desc_t d;
+      logic [39:0] addr;
+      addr = 40'h01_0000_0000 + 40'h00_0001_0000 * 40'(cls) + 40'(64 * post.desc_index);
+      d = tx_desc_t'(tb_top.mem.read_word(addr, 64));
+      d.launch_sec = sec;
+      d.launch_ns = ns;
+      d.launch_frac = '0;
+      tb_top.mem.write_word(addr, 64, 512'(d));
+    end
+  endtask
+
+  // Launch and gate-list base seconds at and beyond 2^33
+  task automatic test_time_range();
+    tb_tx_post far;
+    tb_tx_post beyond;
+    tb_tx_post bad_ns;
+    logic [31:0] status;
+    logic [31:0] cause;
+    logic [7:0] gates[$];
+    longint unsigned intervals[$];
+    ptp_time_t base;
+    set_memory_random(0);
+    start();
+    tb_top.sw.setup_tx_ring(6, 1'b1);
+    tb_top.sw.setup_tx_ring(5, 1'b1);
+    tb_top.sw.setup_tx_ring(4, 1'b1);
+    tb_top.sw.hold_tail = 1;
+    post_launch(6, (64'd1 << TIME_SEC_LIMIT_W) - 1, 0, far);
+    post_launch(5, 64'd1 << TIME_SEC_LIMIT_W, 0, beyond);
+    post_launch(4, 0, 1_000_000_000, bad_ns);
+    tb_top.sw.hold_tail = 0;
+    tb_top.sw.tx_flush_tails();
+    for (int i = 0; i < 200 && !(beyond.done && bad_ns.done); i++) begin
+      tb_top.sw.tx_poll();
+      repeat (20) @(posedge clk);
+    end
+    if (!beyond.done) fail("launch seconds 2^33: no completion");
+    else if (beyond.status != TX_ST_DESC_ERROR) fail($sformatf("launch seconds 2^33 completed with status %0d, expected DESC_ERROR", beyond.status));
+    if (!bad_ns.done) fail("launch nanoseconds 10^9: no completion");
+    else if (bad_ns.status != TX_ST_DESC_ERROR) fail($sformatf("launch nanoseconds 10^9 completed with status %0d, expected DESC_ERROR", bad_ns.status));
+    if (far.done) fail($sformatf("launch seconds 2^33 - 1 completed with status %0d; it must wait for its time", far.status));
+    else $display("%s: launch seconds 2^33 - 1 accepted and waiting", name);
+
+    // Plain frames of another class still flow past the waiting one
+    for (int i = 0; i < 8; i++) begin
+      byte unsigned frame[$];
+      tb_tx_post post;
+      random_frame(60 + 20 * i, -1, 0, frame);
+      tb_top.sw.tx_send(0, 1'b0, '0, 0, 1'b0, frame, -1, post);
+    end
+    for (int i = 0; i < 400; i++) begin
+      int open;
+      open = 0;
+      foreach (tb_top.sw.posts[k]) if (tb_top.sw.posts[k].cls == 0 && !tb_top.sw.posts[k].done) open++;
+      if (open == 0) break;
+      tb_top.sw.tx_poll();
+      repeat (20) @(posedge clk);
+    end
+    foreach (tb_top.sw.posts[k]) begin
+      if (tb_top.sw.posts[k].cls == 0 && !(tb_top.sw.posts[k].done && tb_top.sw.posts[k].status == TX_ST_OK)) begin
+        fail($sformatf("class 0 cookie %0d did not complete OK behind the far launch time", tb_top.sw.posts[k].cookie));
+      end
+    end
+
+    // Gate-list base seconds: 2^33 is refused with ERROR, 2^33 - 1 is taken
+    gates = '{8'hFF};
+    intervals = '{1000};
+    base.sec = SEC_W'(64'd1 << TIME_SEC_LIMIT_W);
+    base.ns = '0;
+    base.frac = '0;
+    tb_top.sw.gcl_load(base, 1000, gates, intervals);
+    tb_top.sw.csr_write(REG_GCL_COMMIT, 1, AXI_RESP_SLVERR);
+    tb_top.sw.csr_read(REG_GCL_STATUS, status);
+    if (!status[GCL_STATUS_ERROR]) fail($sformatf("GCL_STATUS %08h after a commit with base seconds 2^33, ERROR not set", status));
+    if (status[GCL_STATUS_PENDING]) fail($sformatf("GCL_STATUS %08h, a refused commit is pending", status));
+    tb_top.sw.csr_read(REG_IRQ_SYS_CAUSE, cause);
+    if (!cause[2]) fail($sformatf("IRQ_SYS_CAUSE %08h, gate-list error bit not set", cause));
+    tb_top.sw.csr_write(REG_GCL_STATUS, 1 << GCL_STATUS_ERROR);
+    base.sec = SEC_W'((64'd1 << TIME_SEC_LIMIT_W) - 1);
+    tb_top.sw.gcl_load(base, 1000, gates, intervals);
+    tb_top.sw.csr_write(REG_GCL_COMMIT, 1);
+    tb_top.sw.csr_read(REG_GCL_STATUS, status);
+    if (status[GCL_STATUS_ERROR]) fail($sformatf("GCL_STATUS %08h after a commit with base seconds 2^33 - 1", status));
+  endtask
+
+  // Ring 3 without buffers drops its frames while the other rings keep receiving
+  task automatic test_rx_ring_starved();
+    int starved;
+    logic [31:0] drops;
+    logic [31:0] cause;
+    set_memory_random(0);
+    tb_top.sw.rx_ring_no_buffers[3] = 1;
+    start();
+    tb_top.sw.rx_secy_config(VALIDATE_DISABLED, 1'b1, 0);
+    starved = 0;
+    for (int i = 0; i < 60; i++) begin
+      case (i % 4)
+        // PCP 3 goes to ring 3, which has no buffer
+        0: begin
+          rx_stim_frame f;
+          tb_wire_frame w;
+          f = new();
+          f.info = new();
+          random_frame(60 + int'($urandom_range(600)), 3, 0, f.wire_bytes);
+          w = new();
+          w.data = f.wire_bytes;
+          void'(tb_top.pcs_rx.send(w));
+          starved++;
+        end
+        1: void'(rx_send_plain(60 + int'($urandom_range(600)), 3, 1, 1, -1));
+        2: void'(rx_send_plain(60 + int'($urandom_range(600)), 1, 0, 1, -1));
+        default: void'(rx_send_plain(60 + int'($urandom_range(600)), 2, 0, 1, -1));
+      endcase
+    end
+    rx_check_all();
+    tb_top.sw.csr_read(REG_RXR_BASE + 16'(RXR_STRIDE * 3) + RXR_DROPS, drops);
+    if (drops != 32'(starved)) fail($sformatf("ring 3 DROPS %0d, %0d frames sent to it", drops, starved));
+    for (int r = 0; r < 3; r++) begin
+      tb_top.sw.csr_read(REG_RXR_BASE + 16'(RXR_STRIDE * r) + RXR_DROPS, drops);
+      if (drops != 0) fail($sformatf("ring %0d DROPS %0d", r, drops));
+    end
+    tb_top.sw.csr_read(REG_IRQ_RX_CAUSE, cause);
+    if (!cause[2]) fail($sformatf("IRQ_RX_CAUSE %08h, the dropped-frame bit is not set", cause));
+    $display("%s: %0d frames to the starved ring dropped, the others delivered", name, starved);
+  endtask
+
+  // An error response on a gather buffer read completes that frame as BUS_ERROR
+  task automatic test_tx_bus_error();
+    tb_tx_post bad;
+    logic [39:0] region;
+    logic [31:0] cause;
+    set_memory_random(0);
+    start();
+    tx_random_frames(6, 60, 600, 1'b0);
+    region = 40'h03_0200_0000;
+    tb_top.sw.gather_next = region;
+    begin
+      byte unsigned frame[$];
+      random_frame(900, -1, 0, frame);
+      tb_top.sw.tx_send(2, 1'b0, '0, 0, 1'b0, frame, 1, bad);
+    end
+    tb_top.mem.add_error_range(region, region + 40'h0FFF, 1'b1);
+    tb_top.sw.gather_next = region + 40'h0001_0000;
+    tx_random_frames(16, 60, 1500, 1'b0);
+    tx_check_all(1'b0);
+    if (bad.status != TX_ST_BUS_ERROR) fail($sformatf("cookie %0d completed with status %0d, expected BUS_ERROR", bad.cookie, bad.status));
+    foreach (tb_top.sw.posts[i]) begin
+      if (tb_top.sw.posts[i] != bad && tb_top.sw.posts[i].status != TX_ST_OK) begin
+        fail($sformatf("cookie %0d completed with status %0d", tb_top.sw.posts[i].cookie, tb_top.sw.posts[i].status));
+      end
+    end
+    tb_top.sw.csr_read(REG_IRQ_TX_CAUSE, cause);
+    if (!cause[1]) fail($sformatf("IRQ_TX_CAUSE %08h, the bus-error bit is not set", cause));
+  endtask
+
   // ---------------------------------------------------------------------
   // Run and finish
   // ---------------------------------------------------------------------
@@ -967,6 +1407,12 @@ module tb_tests
       "step_read": test_step_read();
       "qbv_gate": test_qbv_gate();
       "rx_replay": test_rx_replay();
+      "tx_soft_reset": test_tx_soft_reset();
+      "rx_soft_reset": test_rx_soft_reset();
+      "sa_reenable_pn": test_sa_reenable_pn();
+      "time_range": test_time_range();
+      "rx_ring_starved": test_rx_ring_starved();
+      "tx_bus_error": test_tx_bus_error();
       default: fail($sformatf("unknown test %s", test));
     endcase
     finish();

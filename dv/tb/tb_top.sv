@@ -15,7 +15,10 @@ module tb_top;
 
   always #(CLK_PERIOD_PS / 2) clk = ~clk;
 
-  always @(posedge clk) begin
+  // Count on the falling edge so that the period in which rst_n first reads
+  // high is cycle 0, as the specification numbers cycles. Code that samples
+  // at a rising edge sees the number of the period that edge ends.
+  always @(negedge clk) begin
     if (!rst_n) cycle <= -1;
     else cycle <= cycle + 1;
   end
@@ -240,7 +243,6 @@ module tb_top;
   string py_dir = "dv/py";
   string case_dir = "dv/tests/cases/top";
   string python = "python3";
-  longint time_anchor;
 
   initial begin
     // The regression passes +test_name; +test picks the scenario when the names differ
@@ -248,19 +250,12 @@ module tb_top;
     if (list_name != "") test_name = list_name;
     void'($value$plusargs("test=%s", test_name));
     if (list_name == "") list_name = test_name;
-    if (!$value$plusargs("out=%s", out_dir)) begin
-`ifdef VERILATOR
-      out_dir = {"build/test/top_out/verilator/", list_name};
-`else
-      out_dir = {"build/test/top_out/sim/", list_name};
-`endif
-    end
+    if (!$value$plusargs("out=%s", out_dir)) out_dir = default_out_dir(list_name);
     void'($system({"mkdir -p ", out_dir}));
     void'($value$plusargs("py=%s", py_dir));
     void'($value$plusargs("cases=%s", case_dir));
     void'($value$plusargs("python=%s", python));
     void'($value$plusargs("max_cycles=%d", max_cycles));
-    if ($value$plusargs("time_anchor=%d", time_anchor)) clock_model.set_anchor(time_anchor);
     $display("tb_top: test %s (scenario %s), output in %s", list_name, test_name, out_dir);
     tests.run(test_name, list_name);
   end
