@@ -23,15 +23,16 @@ module ul_txbuf_chk
     input logic [ TXBUF_PAGE_W:0] used_total
 );
 
-  // Handshakes hold until taken
+  // Handshakes hold until taken. The clear is in the antecedent because disable iff sees
+  // the current value, which has already dropped when the attempt that samples it starts.
   a_wr_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || clear)
-      (wr_valid && !wr_ready) |=> wr_valid)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wr_valid && !wr_ready && !clear) |=> (wr_valid || clear))
   else $error("ul_txbuf: line write withdrawn");
 
   a_fr_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || clear)
-      (fr_valid && !fr_ready) |=> fr_valid)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fr_valid && !fr_ready && !clear) |=> (fr_valid || clear))
   else $error("ul_txbuf: enqueue withdrawn");
 
   a_wr_not_on_read :
