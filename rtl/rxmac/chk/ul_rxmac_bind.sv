@@ -3,6 +3,7 @@
 bind ul_rxmac ul_rxmac_chk u_rxmac_chk (
   .clk           (clk),
   .rst_n         (rst_n),
+  .clear         (cfg.rx_clear),
   .in_valid      (in_valid),
   .state         (state),
   .tail_pending  (tail_pending),

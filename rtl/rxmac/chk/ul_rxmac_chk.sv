@@ -5,6 +5,7 @@ module ul_rxmac_chk
 (
   input logic        clk,
   input logic        rst_n,
+  input logic        clear,
   input logic        in_valid,
   input logic [1:0]  state,
   input logic        tail_pending,
@@ -23,7 +24,7 @@ module ul_rxmac_chk
   logic out_in_frame;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || clear) begin
       out_in_frame <= 1'b0;
     end else if (stream_valid) begin
       out_in_frame <= !stream_last;
