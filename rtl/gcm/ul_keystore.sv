@@ -41,6 +41,7 @@ module ul_keystore
   logic         [         127:0] h2;
 
   logic                          write_key;
+  logic                          ram_live;
   logic                          write_h;
   logic         [    ADDR_W-1:0] addr;
   logic                          read_q;
@@ -118,12 +119,16 @@ module ul_keystore
   assign write_h = state == KS_WRITE_H && key_port.wr_grant;
   assign addr = (write_key || write_h) ? slot : key_port.rd_slot;
 
+  // Keep the macros idle in reset, because the engine's read request comes from flops that
+  // reset in the same cycle
+  assign ram_live = rst_n;
+
   ul_ram_sp #(
       .WIDTH(KEY_W),
       .DEPTH(KEY_SLOTS)
   ) u_key_ram (
       .clk  (clk),
-      .en   (key_port.rd_en || write_key),
+      .en   (ram_live && (key_port.rd_en || write_key)),
       .we   (write_key),
       .addr (addr),
       .wdata(key),
@@ -135,7 +140,7 @@ module ul_keystore
       .DEPTH(KEY_SLOTS)
   ) u_h_ram (
       .clk  (clk),
-      .en   (key_port.rd_en || write_h),
+      .en   (ram_live && (key_port.rd_en || write_h)),
       .we   (write_h),
       .addr (addr),
       .wdata({h, h2}),
@@ -147,7 +152,7 @@ module ul_keystore
       .DEPTH(KEY_SLOTS)
   ) u_salt_ram (
       .clk  (clk),
-      .en   (key_port.rd_en || write_key),
+      .en   (ram_live && (key_port.rd_en || write_key)),
       .we   (write_key),
       .addr (addr),
       .wdata({ssci, salt}),
