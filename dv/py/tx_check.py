@@ -13,7 +13,7 @@ import subprocess
 import sys
 
 from cryptography.exceptions import InvalidTag
-from scapy.all import Ether, Raw, rdpcap, wrpcap
+from scapy.all import PcapWriter, Raw, rdpcap
 from scapy.contrib.macsec import MACsec, MACsecSA
 
 MACSEC_TYPE = 0x88E5
@@ -156,7 +156,8 @@ def main():
     plain_packets = []
     expect_macsec = []
     for index, packet in enumerate(packets):
-        raw = bytes(packet)
+        # Compare the captured bytes, because scapy rebuilds some layers (IGMP gains an option)
+        raw = bytes(packet.original)
         if packet.haslayer(MACsec):
             tag = packet[MACsec]
             candidates = [post for post in sent if post.macsec and not post.matched
@@ -178,7 +179,7 @@ def main():
             if frame != post.frame:
                 failures.append(f"frame {index} (cookie {post.cookie}): decrypted frame differs from "
                                 f"the posted frame ({len(frame)} and {len(post.frame)} bytes)")
-            plain_packets.append(Ether(frame))
+            plain_packets.append(frame)
             expect_macsec.append(True)
         else:
             match = [post for post in sent if not post.macsec and not post.matched
@@ -187,7 +188,7 @@ def main():
                 failures.append(f"frame {index}: plain frame of {len(raw)} bytes matches no posted frame")
                 continue
             match[0].matched = True
-            plain_packets.append(packet)
+            plain_packets.append(raw)
             expect_macsec.append(False)
 
     for post in sent:
@@ -199,7 +200,9 @@ def main():
         failures.append("tshark is not installed")
     elif packets:
         plain_pcap = f"{args.out}/tx_plain.pcap"
-        wrpcap(plain_pcap, plain_packets)
+        with PcapWriter(plain_pcap, linktype=1, sync=True) as writer:
+            for frame in plain_packets:
+                writer.write(frame)
         rows = tshark_fields(args.pcap, ["frame.protocols", "_ws.malformed", "_ws.expert.severity"])
         if len(rows) != len(packets):
             failures.append(f"tshark decoded {len(rows)} of {len(packets)} captured frames")
