@@ -60,3 +60,15 @@ bind ul_secy_rx_ram_fifo ul_secy_rx_ram_fifo_chk #(
   .stage_in_valid (stage_in_valid),
   .stage_in_ready (stage_in_ready)
 );
+
+bind ul_secy_rx_parse ul_secy_rx_parse_chk u_parse_chk (
+  .clk           (clk),
+  .rst_n         (rst_n),
+  .clear         (clear),
+  .in_valid      (in_valid),
+  .in_first      (in_first),
+  .in_last       (in_last),
+  .room          (room),
+  .in_frame      (in_frame),
+  .arrive_active (arrive_active)
+);
