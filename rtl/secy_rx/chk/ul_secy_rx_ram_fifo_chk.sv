@@ -28,9 +28,10 @@ module ul_secy_rx_ram_fifo_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !(reading && bypass));
   assert property (@(posedge clk) disable iff (!rst_n) stage_in_valid |-> stage_in_ready);
 
-  // Output holds until taken
-  assert property (@(posedge clk) disable iff (!rst_n || clear)
-    out_valid && !out_ready |=> out_valid && $stable(out_data));
+  // Output holds until taken. The clear is sampled in the property, because disable iff sees
+  // its current value, which has already dropped when the attempt that samples it starts.
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid && !out_ready && !clear |=> clear || (out_valid && $stable(out_data)));
 
   // Nothing is offered while empty
   assert property (@(posedge clk) disable iff (!rst_n) level == '0 |-> !out_valid);
