@@ -1156,8 +1156,10 @@ module tb_tests
       if (value[15:0] != 0) fail($sformatf("ring %0d BUF_TAIL %0d after the RX soft reset", r, value[15:0]));
       tb_top.sw.csr_read(base + RXR_CPL_TAIL, value);
       if (value[15:0] != 0) fail($sformatf("ring %0d CPL_TAIL %0d after the RX soft reset", r, value[15:0]));
+      // Frames that end after the reset and before buffers are posted again are dropped and
+      // counted, so DROPS can only be bounded by the frames still to come
       tb_top.sw.csr_read(base + RXR_DROPS, value);
-      if (value != 0) fail($sformatf("ring %0d DROPS %0d after the RX soft reset", r, value));
+      if (value > 32'd60) fail($sformatf("ring %0d DROPS %0d after the RX soft reset", r, value));
     end
 
     // Let the rest of the stream pass, then post buffers again and check fresh frames
