@@ -23,6 +23,8 @@ Limits of the design
 Verification gaps
 -----------------
 
-- Mutant rows 23 and 27 (``ul_secy_rx_parse``) survive ``secy_rx_cases``. Both only change the parse stage between frames, where the receive MAC never delivers a word, so no legal stimulus shows them, but no proof under that framing assumption exists yet. The mutants of ``ul_secy_rx`` therefore do not run in CI.
-- The top-level regression does not yet pass as a whole. Each failing top-level test is listed in ``dv/known_failing.list`` with its reason.
+- Two mutant rows are waived (12 in ``ul_ghash`` and 28 in ``ul_txbuf``), with their reasons in ``dv/mutants/waived.tsv``. Rows 23 and 27 in ``ul_secy_rx_parse`` change the parse state only between frames, where the receive MAC never delivers a word, so they are caught by a bound assertion on the parse state and not by a difference at the ports.
+- ``qbv_gate`` fails because the gate-list engine is not built. It is listed in ``dv/known_failing.list``.
+- Line and branch coverage is not measured yet, and the proofs in ``dv/formal`` are run by ``make formal`` outside CI.
+- Every test runs on one fixed seed in CI. The top-level tests were also run on two more seeds each outside CI. That run found a race in the ``rx_soft_reset`` check of DROPS and a receive FIFO checker that missed a clear, both fixed.
 
