@@ -64,7 +64,7 @@ First review
      - A corrected gate list written while a change is pending fires on a half-written list.
      - Serious
      - An admin write while a change is pending cancels it with a status bit and an interrupt.
-     - Planned: top test ``gcl_cancel``.
+     - Planned with the list engine: top test ``gcl_cancel``.
    * - R11
      - At +1000 ppm a fixed lane offset makes positions 1.28 and 1.28256 ns apart, and a launch time in the long gap misses by 0.64128 ns.
      - Serious
@@ -84,7 +84,7 @@ First review
      - A TX soft reset under load cut the frame on the wire and lost its completion.
      - Minor
      - Stop releases, wait for the AXI drain and the frame on the wire, then clear.
-     - Planned: top test ``tx_soft_reset``.
+     - Top test ``tx_soft_reset``.
    * - R15
      - A counter read in the first cycle after reset returned old memory contents.
      - Minor
@@ -104,7 +104,7 @@ First review
      - A 64-bit flat nanosecond count covers less than the 48-bit seconds field, so a far launch time wraps the compares.
      - Minor
      - Accept launch and base times only below 2^33 seconds and refuse the rest.
-     - Unit test ``txdma_malformed``; planned top test ``time_range``.
+     - Unit test ``txdma_malformed``; top test ``time_range``.
 
 Second review
 -------------
@@ -122,7 +122,7 @@ Second review
      - A transmit SA taken out of use and committed in use again without a new key. If the commit reloads the next PN, PNs 1 to 5000 are sent again under the same key.
      - Serious
      - Only a key install loads the next PN. Table commits never write it, and an SA out of use keeps its value.
-     - Planned: top test ``sa_reenable_pn``.
+     - Top test ``sa_reenable_pn``.
    * - S2
      - A gate list committed with a past base time holds every Qbv gate closed while the modulo runs, so a launch-time frame due 100 ns later completes as GATE.
      - Serious
@@ -137,7 +137,7 @@ Second review
      - One receive ring without buffers holds the head of the frame buffer, which fills in about 10 us, and every later frame is dropped, PTP included.
      - Serious
      - Discard a frame whose ring has no posted buffer, count it in that ring's DROPS, and continue with the next frame.
-     - Unit test ``rxdma_starved``; planned top test ``rx_ring_starved``.
+     - Unit test ``rxdma_starved``; top test ``rx_ring_starved``.
    * - S5
      - Four prefetch entries per ring sustain two 64-byte frames per memory round trip, about 11% of line rate on one ring, and a single port cannot serve 8 writes and 8 reads per frame.
      - Serious
