@@ -29,4 +29,19 @@ make -f "$FLOW_HOME/Makefile" \
 status=$?
 tail -n 20 pnr.log
 echo "pnr: $top exit $status in $(( $(date +%s) - start )) s"
-exit $status
+[ $status -eq 0 ] || exit $status
+
+# Fail on router DRC violations or negative slack, and on missing reports
+reports="logs/asap7/$top/base"
+python3 - "$reports/5_2_route.json" "$reports/6_report.json" <<'PY' || exit 1
+import json
+import sys
+
+route = json.load(open(sys.argv[1]))
+finish = json.load(open(sys.argv[2]))
+drc = route["detailedroute__route__drc_errors"]
+setup = finish["finish__timing__setup__ws"]
+hold = finish["finish__timing__hold__ws"]
+print(f"pnr: router DRC violations {drc}, worst setup {setup:+.1f} ps, worst hold {hold:+.1f} ps")
+sys.exit(0 if drc == 0 and setup >= 0 and hold >= 0 else 1)
+PY
