@@ -20,6 +20,12 @@ Limits of the design
 - The transmit DMA handles frames in one ordered pipeline. A class whose pages or record queue are full (for example 16 launch-time frames waiting for a late launch time) holds up the DMA for every other class until one of its frames leaves.
 - The scheduler keeps best-effort frames away from a pending launch time with a wire time taken at +1000 ppm, so it can lose up to one start position before a launch-time frame.
 
+Layout
+------
+
+- ul_txbuf does not close layout. The router leaves 395 DRC violations at the pin edge of one mirrored register-file macro, and hold repair adds enough buffers on one input path to miss setup by 11.5 ps. Only ul_phc, ul_txmac, ul_rxmac and ul_txbuf have been laid out.
+- The equivalence script does not yet pass the macro libraries to its reference step, so units with macros are checked by hand.
+
 Verification gaps
 -----------------
 
