@@ -32,6 +32,6 @@ Verification gaps
 - Two mutant rows are waived (12 in ``ul_ghash`` and 28 in ``ul_txbuf``), with their reasons in ``dv/mutants/waived.tsv``. Rows 23 and 27 in ``ul_secy_rx_parse`` change the parse state only between frames, where the receive MAC never delivers a word, so they are caught by a bound assertion on the parse state and not by a difference at the ports.
 - ``qbv_gate`` fails because the gate-list engine is not built. It is listed in ``dv/known_failing.list``.
 - The top-level testbench is slow to build on Verilator. An earlier version built in about eight minutes and ran; the current one had not finished compiling after 25 minutes, so CI runs only the unit testbenches of ``dv/tests/verilator.list`` on Verilator.
-- Line and branch coverage is not measured yet, and the proofs in ``dv/formal`` are run by ``make formal`` outside CI.
+- No make target measures line and branch coverage yet, and the proofs in ``dv/formal`` are run by ``make formal`` outside CI.
 - Every test runs on one fixed seed in CI. The top-level tests were also run on two more seeds each outside CI. That run found a race in the ``rx_soft_reset`` check of DROPS and a receive FIFO checker that missed a clear, both fixed.
 
