@@ -5,27 +5,19 @@ import argparse
 import concurrent.futures
 import glob
 import os
+import re
 import shutil
+import signal
 import subprocess
 import sys
 
+from rows import locate, read_table
+
 COPY = ["rtl", "dv", "include", "tools", "Makefile"]
-BUILD_FAILED = 3
 WAIVER_LIMIT = 2
 COMMON_SOURCES = ["rtl/pkg/ul_pkg.sv", "rtl/if/*.sv", "rtl/lib/*.sv", "rtl/lib/macros/*.sv"]
-
-
-def read_table(path):
-    rows = []
-    with open(path) as handle:
-        for number, line in enumerate(handle, 1):
-            if line.startswith("#") or not line.strip():
-                continue
-            fields = line.rstrip("\n").split("\t")
-            if len(fields) != 7:
-                raise SystemExit(f"{path}:{number}: expected 7 fields, found {len(fields)}")
-            rows.append(fields)
-    return rows
+WRAPPERS = "dv/mutants/wrappers"
+MACRO_SOURCES = "rtl/lib/macros/*.sv"
 
 
 def read_notes(path, fields):
@@ -44,8 +36,12 @@ def read_notes(path, fields):
     return notes
 
 
-def unit_sources(root, unit):
-    """List the package, interfaces, library and unit sources of a tree, as absolute paths."""
+def unit_sources(root, unit, top):
+    """List the package, interfaces, library and unit sources of a tree, as absolute paths.
+
+    A top with interface ports is read through a flat wrapper of its own, kept in the
+    wrapper folder under the name of the wrapper module.
+    """
     sources = []
     for pattern in COMMON_SOURCES:
         sources += sorted(glob.glob(os.path.join(root, pattern)))
@@ -54,36 +50,58 @@ def unit_sources(root, unit):
             word = line.split("//", 1)[0].strip()
             if word:
                 sources.append(os.path.join(root, word))
+    wrapper = os.path.join(root, WRAPPERS, f"{top}.sv")
+    if os.path.exists(wrapper):
+        sources.append(wrapper)
     return sources
 
 
+def run_group(command, cwd, timeout):
+    """Run a command in its own process group, and end the whole group at a time-out."""
+    process = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.PIPE,
+                               text=True, start_new_session=True)
+    try:
+        stdout, stderr = process.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        raise
+    return subprocess.CompletedProcess(command, process.returncode, stdout, stderr)
+
+
 def prove_equivalent(row, top, workdir, args):
-    """Check the mutated module against the original with eqy; return (passed, reason)."""
+    """Check the mutated module against the original with eqy; return (outcome, reason)."""
     number, unit = row[0], row[1]
     proof = os.path.join(workdir, "eqy")
     os.makedirs(proof, exist_ok=True)
+    macros = []
+    for path in sorted(glob.glob(MACRO_SOURCES)):
+        with open(path) as handle:
+            macros += re.findall(r"^\s*module\s+(\w+)", handle.read(), re.MULTILINE)
     sections = []
     for name, root in (("gold", os.getcwd()), ("gate", workdir)):
-        files = " ".join(unit_sources(root, unit))
-        # Match flops by name and compare their next-state logic
+        files = " ".join(unit_sources(root, unit, top))
+        # Keep the memory macros as black boxes, which both sides share, and match flops by
+        # name. Mapping a macro model to flops leaves eqy's partition step running for hours.
+        boxes = " ".join(f"--blackboxed-module {macro}" for macro in macros)
         sections.append(f"[{name}]\nplugin -i slang\n"
-                        f"read_slang -I {root}/include {files} --top {top}\n"
+                        f"read_slang -I {root}/include {files} --top {top} {boxes}\n"
                         f"prep -top {top}\nflatten\nmemory_map\ndffunmap\nopt_clean\n")
     config = os.path.join(proof, f"row{number}.eqy")
     with open(config, "w") as handle:
         handle.write("\n".join(sections) + "\n[strategy sat]\nuse sat\ndepth 5\n")
     try:
-        result = subprocess.run(["eqy", "-f", config], cwd=proof, capture_output=True, text=True,
-                                timeout=args.timeout)
+        result = run_group(["eqy", "-f", config], proof, args.timeout)
     except FileNotFoundError:
-        return False, "eqy is not installed"
+        return "error", "eqy is not installed"
     except subprocess.TimeoutExpired:
-        return False, "eqy time-out"
+        return "error", f"eqy wall-clock time-out after {args.timeout} s"
     with open(os.path.join(proof, "eqy.log"), "w") as handle:
         handle.write(result.stdout + result.stderr)
     if result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout:
-        return True, f"eqy proved {top} equivalent"
-    return False, f"eqy did not prove {top} equivalent (exit {result.returncode})"
+        return "equivalent", f"eqy proved {top} equivalent"
+    return "survived", (f"eqy did not prove {top} equivalent (exit {result.returncode}), "
+                        f"see {os.path.join(proof, 'eqy.log')}")
 
 
 def run_row(row, args):
@@ -102,41 +120,44 @@ def run_row(row, args):
     target = os.path.join(workdir, path)
     with open(target) as handle:
         lines = handle.read().split("\n")
-    index = int(line) - 1
-    if index >= len(lines) or lines[index] != old:
-        # Follow the line when edits above it moved it, as long as its text is unique
-        matches = [number for number, text in enumerate(lines) if text == old]
-        if len(matches) != 1:
-            return row, "error", "line is gone or changed"
-        index = matches[0]
+    if old == new:
+        return row, "error", "new text is the same as the old text"
+    try:
+        index = locate(lines, line, old)
+    except LookupError as error:
+        return row, "error", f"line not found: {error}"
     lines[index] = new
     with open(target, "w") as handle:
         handle.write("\n".join(lines))
 
     # A row listed as equivalent is proved so instead of simulated
     if number in args.equivalent:
-        proved, reason = prove_equivalent(row, args.equivalent[number][0], workdir, args)
-        return row, "equivalent" if proved else "survived", reason
+        outcome, reason = prove_equivalent(row, args.equivalent[number][0], workdir, args)
+        return row, outcome, reason
 
     command = [sys.executable, "dv/run_tests.py", "--sim-cmd", args.sim_cmd, "--sim-name",
                "mutant", "--test", test, "--jobs", "1", "--timeout", str(args.timeout),
                "--build", "build/test"]
     try:
-        result = subprocess.run(command, cwd=workdir, capture_output=True, text=True,
-                                timeout=args.timeout + 60)
+        result = run_group(command, workdir, args.timeout + 60)
     except subprocess.TimeoutExpired:
-        return row, "survived", "wall-clock time-out"
+        return row, "error", "wall-clock time-out of the test runner, which is no kill"
     output = result.stdout + result.stderr
     with open(os.path.join(workdir, "run.log"), "w") as handle:
         handle.write(output)
-    if result.returncode == 0:
-        return row, "survived", "test passed"
-    if "did not build" in output:
-        return row, "error", "did not build"
-    if "time-out" in output:
-        return row, "survived", "time-out"
+
+    # Only a test that built and ended on its own counts as a kill
+    failures = [text for text in output.splitlines() if text.startswith("FAIL ")]
     if "no test named" in output:
         return row, "error", f"no test named {test}"
+    if any(": did not build" in text for text in failures):
+        return row, "error", "the mutated copy did not build"
+    if any(": time-out after" in text for text in failures):
+        return row, "error", "wall-clock time-out, which is no kill"
+    if result.returncode == 0:
+        return row, "survived", "test passed"
+    if not any(text.startswith(f"FAIL {test}") for text in failures):
+        return row, "error", f"test runner failed without a test result (exit {result.returncode})"
     return row, "killed", "test failed"
 
 
@@ -150,6 +171,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--waived", default="dv/mutants/waived.tsv")
     parser.add_argument("--equivalent", default="dv/mutants/equivalent.tsv")
+    parser.add_argument("--rows", default="", help="run only these rows (comma separated)")
     args = parser.parse_args()
     waived = read_notes(args.waived, 2)
     args.equivalent = read_notes(args.equivalent, 3)
@@ -162,7 +184,19 @@ def main():
     if not os.path.exists(args.table):
         print(f"mutants: FAIL, {args.table} is missing")
         return 1
-    rows = [row for row in read_table(args.table) if row[1] in enabled]
+    rows = read_table(args.table)
+    idle = sorted({row[1] for row in rows} - enabled)
+    if idle:
+        print(f"mutants: FAIL, rows of units {' '.join(idle)} are in the table but not enabled "
+              f"in {args.enabled}", flush=True)
+        return 1
+    if args.rows:
+        chosen = args.rows.split(",")
+        missing = sorted(set(chosen) - {row[0] for row in rows}, key=int)
+        if missing:
+            print(f"mutants: FAIL, no rows {' '.join(missing)} in {args.table}", flush=True)
+            return 1
+        rows = [row for row in rows if row[0] in chosen]
     print(f"mutants: {len(rows)} rows for units {' '.join(sorted(enabled))}", flush=True)
 
     counts = {"killed": 0, "survived": 0, "equivalent": 0, "waived": 0, "error": 0}
@@ -180,6 +214,9 @@ def main():
     print(f"mutants: {counts['killed']} killed, {counts['equivalent']} proved equivalent, "
           f"{counts['waived']} waived, {counts['survived']} survived, {counts['error']} not run",
           flush=True)
+    if counts["error"]:
+        print(f"mutants: FAIL, {counts['error']} rows could not be run, see ERROR lines above",
+              flush=True)
     if len(waived) > WAIVER_LIMIT:
         print(f"mutants: FAIL, {len(waived)} rows waived in {args.waived}, "
               f"at most {WAIVER_LIMIT} allowed", flush=True)
