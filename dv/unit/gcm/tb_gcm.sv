@@ -94,6 +94,12 @@ module tb_gcm;
     end
   end
 
+  // Check that a square result follows a square two cycles earlier
+  a_square_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_gcm.square_done |-> $past(u_gcm.square_valid, 2))
+  else $error("square done with no square two cycles earlier");
+
   // Check H, H squared and the install completion
   always @(posedge clk) begin
     if (rst_n && key_port.hresp_valid) begin
