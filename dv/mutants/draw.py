@@ -1,8 +1,11 @@
 #!/usr/bin/env python3
-"""Draw one-line RTL faults across the units and append them to the mutant table.
+"""Draw one-line RTL faults and append them to the mutant table.
 
-Run once, by hand, when every unit has real RTL. Rows already in the table are kept,
-and a line that is already in the table is never drawn again.
+Run by hand. Without --files the lines are drawn across the units' file lists. With --files
+they are drawn over the files named there, one a line, each optionally followed by its unit
+(needed for a file outside rtl/<unit>/) and the test that should catch its rows. Rows already
+in the table are kept as they are, new rows take the numbers after the highest one, and a line
+that is already in the table is never drawn again.
 """
 
 import argparse
@@ -53,11 +56,42 @@ def unit_sources(unit):
     return files
 
 
-def candidates(unit):
+def read_file_list(path):
+    """Read the --files list as (file, unit, test) entries; unit and test may be None."""
+    entries = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            words = line.split("#", 1)[0].split()
+            if not words:
+                continue
+            if len(words) > 3:
+                raise SystemExit(f"{path}:{number}: expected a file, a unit and a test at most")
+            source = words[0]
+            unit = words[1] if len(words) > 1 else None
+            if unit is None:
+                parts = source.split("/")
+                if len(parts) > 2 and parts[0] == "rtl" and parts[1] in UNITS:
+                    unit = parts[1]
+                else:
+                    raise SystemExit(f"{path}:{number}: give the unit of {source}")
+            if unit not in UNITS:
+                raise SystemExit(f"{path}:{number}: {unit} is not a unit")
+            if not os.path.exists(source):
+                raise SystemExit(f"{path}:{number}: {source} does not exist")
+            entries.append((source, unit, words[2] if len(words) > 2 else None))
+    if not entries:
+        raise SystemExit(f"{path}: no files to draw from")
+    return entries
+
+
+def candidates(unit, paths=None):
     control, data = [], []
-    for path in unit_sources(unit):
+    for path in paths if paths is not None else unit_sources(unit):
         with open(path) as handle:
             for number, text in enumerate(handle, 1):
+                # Leave out a line with a tab, which the table cannot hold
+                if "\t" in text:
+                    continue
                 code = text.split("//", 1)[0].rstrip()
                 if not code.strip() or SKIP.match(code):
                     continue
@@ -91,6 +125,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", default="dv/mutants/table.tsv")
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--files", help="draw only over the files listed in this file")
     args = parser.parse_args()
 
     rows = []
@@ -104,9 +139,17 @@ def main():
                 rows.append(fields)
                 taken.add((fields[2], fields[3]))
 
+    if args.files:
+        entries = read_file_list(args.files)
+        groups = [(unit, [source]) for source, unit, _ in entries]
+        tests = {source: test for source, _, test in entries if test}
+    else:
+        groups = [(unit, None) for unit in UNITS]
+        tests = {}
+
     control, data = [], []
-    for unit in UNITS:
-        unit_control, unit_data = candidates(unit)
+    for unit, paths in groups:
+        unit_control, unit_data = candidates(unit, paths)
         control += [entry for entry in unit_control if tuple(entry.split("\t")[1:]) not in taken]
         data += [entry for entry in unit_data if tuple(entry.split("\t")[1:]) not in taken]
     print(f"draw: {len(control)} control and {len(data)} data lines to draw from")
@@ -128,7 +171,8 @@ def main():
                   if re.search(pattern, code)]
         pattern, replacement, name = random.choice(usable)
         mutated = re.sub(pattern, replacement, code, count=1) + text[len(code):]
-        new_rows.append([str(next_row), unit, path, number, text, mutated, default_test(unit)])
+        test = tests.get(path) or default_test(unit)
+        new_rows.append([str(next_row), unit, path, number, text, mutated, test])
         print(f"draw: row {next_row} {path}:{number} ({name})")
         next_row += 1
 
