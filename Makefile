@@ -27,7 +27,7 @@ ifneq ($(TEST),)
   TEST_SELECT = --test $(TEST) $(if $(SEED),--seed $(SEED))
 endif
 
-.PHONY: all lint test elab model formal synth pnr mutants clean
+.PHONY: all lint test elab model formal synth pnr mutants clean format format-check
 
 all: lint elab test
 
@@ -66,6 +66,18 @@ pnr: synth
 	@for unit in $(SYNTH_UNITS); do \
 	  $(PNR_CMD) $$unit syn $(BUILD)/synth/$$unit $(BUILD)/pnr/$$unit || exit 1; \
 	done
+
+# Verible formatting of every SystemVerilog source; set FORMAT_IN_LINT=yes to make lint
+# fail on a file the formatter would change
+FORMAT_IN_LINT ?= no
+
+format:
+	$(PYTHON) dv/format.py --jobs 2
+
+format-check:
+	$(PYTHON) dv/format.py --check --jobs 2
+
+lint: $(if $(filter yes,$(FORMAT_IN_LINT)),format-check)
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --sim-cmd "$(SIM_CMD)" --table dv/mutants/table.tsv \
