@@ -82,7 +82,7 @@ lint: $(if $(filter yes,$(FORMAT_IN_LINT)),format-check)
 mutants:
 	$(PYTHON) dv/mutants/run.py --sim-cmd "$(SIM_CMD)" --table dv/mutants/table.tsv \
 	  --enabled dv/mutants/enabled_units.txt --build $(BUILD)/mutants --jobs $(JOBS) \
-	  --timeout $(TIMEOUT)
+	  --timeout $(TIMEOUT) $(if $(ROWS),--rows $(ROWS))
 
 clean:
 	rm -rf $(BUILD)
