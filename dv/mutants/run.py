@@ -17,7 +17,6 @@ COPY = ["rtl", "dv", "include", "tools", "Makefile"]
 WAIVER_LIMIT = 2
 COMMON_SOURCES = ["rtl/pkg/ul_pkg.sv", "rtl/if/*.sv", "rtl/lib/*.sv", "rtl/lib/macros/*.sv"]
 WRAPPERS = "dv/mutants/wrappers"
-MACRO_SOURCES = "rtl/lib/macros/*.sv"
 
 
 def read_notes(path, fields):
@@ -74,24 +73,37 @@ def prove_equivalent(row, top, workdir, args):
     number, unit = row[0], row[1]
     proof = os.path.join(workdir, "eqy")
     os.makedirs(proof, exist_ok=True)
-    macros = []
-    for path in sorted(glob.glob(MACRO_SOURCES)):
+    # Read every module that the fault leaves untouched as a black box, which both sides
+    # share, so that the check covers the mutated module alone. Mapping the memory models
+    # to flops left eqy's partition step running for over ten minutes on ul_txbuf.
+    modules = {}
+    for path in unit_sources(os.getcwd(), unit, top):
         with open(path) as handle:
-            macros += re.findall(r"^\s*module\s+(\w+)", handle.read(), re.MULTILINE)
+            for module in re.findall(r"^\s*module\s+(\w+)", handle.read(), re.MULTILINE):
+                modules[module] = os.path.relpath(path)
+    wrapper = os.path.join(WRAPPERS, f"{top}.sv")
+    read = {top}
+    if os.path.exists(wrapper):
+        with open(wrapper) as handle:
+            read |= set(re.findall(r"\w+", handle.read())) & set(modules)
+
+    # A black box above the fault would hide it, so the fault must lie in what the top reads
+    if not any(modules.get(module) == row[2] for module in read):
+        return "error", f"{top} does not read {row[2]} directly"
+    boxes = " ".join(f"--blackboxed-module {module}" for module, path in sorted(modules.items())
+                     if module not in read and path != row[2])
     sections = []
     for name, root in (("gold", os.getcwd()), ("gate", workdir)):
         files = " ".join(unit_sources(root, unit, top))
-        # Keep the memory macros as black boxes, which both sides share, and match flops by
-        # name. Mapping a macro model to flops leaves eqy's partition step running for hours.
-        boxes = " ".join(f"--blackboxed-module {macro}" for macro in macros)
+        # Match flops by name and compare their next-state logic
         sections.append(f"[{name}]\nplugin -i slang\n"
                         f"read_slang -I {root}/include {files} --top {top} {boxes}\n"
-                        f"prep -top {top}\nflatten\nmemory_map\ndffunmap\nopt_clean\n")
+                        f"prep -top {top}\nflatten\nmemory_map\ndffunmap\nopt_clean -purge\n")
     config = os.path.join(proof, f"row{number}.eqy")
     with open(config, "w") as handle:
         handle.write("\n".join(sections) + "\n[strategy sat]\nuse sat\ndepth 5\n")
     try:
-        result = run_group(["eqy", "-f", config], proof, args.timeout)
+        result = run_group(["eqy", "-f", "-j", str(args.eqy_jobs), config], proof, args.timeout)
     except FileNotFoundError:
         return "error", "eqy is not installed"
     except subprocess.TimeoutExpired:
@@ -172,6 +184,7 @@ def main():
     parser.add_argument("--waived", default="dv/mutants/waived.tsv")
     parser.add_argument("--equivalent", default="dv/mutants/equivalent.tsv")
     parser.add_argument("--rows", default="", help="run only these rows (comma separated)")
+    parser.add_argument("--eqy-jobs", type=int, default=2, help="partitions eqy proves at once")
     args = parser.parse_args()
     waived = read_notes(args.waived, 2)
     args.equivalent = read_notes(args.equivalent, 3)
