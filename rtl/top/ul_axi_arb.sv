@@ -122,8 +122,13 @@ module ul_axi_arb
   assign m_axi_wvalid = w_order_valid &&
       ((w_order_source == SOURCE_RX) ? rx_axi.w_valid : tx_axi.w_valid);
   assign m_axi_wdata = (w_order_source == SOURCE_RX) ? rx_axi.w_data : tx_axi.w_data;
-  assign m_axi_wstrb = (w_order_source == SOURCE_RX) ? rx_axi.w_strb : tx_axi.w_strb;
-  assign m_axi_wlast = (w_order_source == SOURCE_RX) ? rx_axi.w_last : tx_axi.w_last;
+
+  // Hold strobes and last low between beats. The order FIFO and the receive
+  // data FIFO have unreset slots, so both would be unknown after reset.
+  assign m_axi_wstrb = m_axi_wvalid ?
+      ((w_order_source == SOURCE_RX) ? rx_axi.w_strb : tx_axi.w_strb) : '0;
+  assign m_axi_wlast = m_axi_wvalid &&
+      ((w_order_source == SOURCE_RX) ? rx_axi.w_last : tx_axi.w_last);
 
   assign tx_axi.w_ready = w_order_valid && (w_order_source == SOURCE_TX) && m_axi_wready;
   assign rx_axi.w_ready = w_order_valid && (w_order_source == SOURCE_RX) && m_axi_wready;
