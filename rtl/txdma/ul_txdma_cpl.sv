@@ -241,9 +241,10 @@ module ul_txdma_cpl
   assign fifo_pop = w_active && w_ready && w_beat[0];
   assign b_ready = 1'b1;
 
-  // Retire bursts in issue order
+  // Retire bursts in issue order. Look at the queue head only while a burst is
+  // out, because the queue slots have no reset and an empty head is unknown.
   assign retire_id = retire_queue[retire_rd];
-  assign retire_go = !wid_free[retire_id] && wid_done[retire_id];
+  assign retire_go = (wid_free != '1) && !wid_free[retire_id] && wid_done[retire_id];
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
