@@ -10,6 +10,11 @@ proc read_lines {file} {
   return $lines
 }
 
+# Use the threads the caller allows
+if {[info exists ::env(SYNTH_THREADS)]} {
+  set_thread_count $::env(SYNTH_THREADS)
+}
+
 # Read the cells, macros last
 foreach lib [read_lines $libs_list] {
   read_liberty $lib

@@ -18,6 +18,13 @@ SYNTH_CMD = tools/synth.sh
 PNR_CMD   = tools/pnr.sh
 EQ_CMD    = tools/eqcheck.sh
 
+# Gate-level simulation of the synthesized top
+GATESIM_CMD = tools/gatesim.sh
+
+# Threads of one synthesis run and of the gate-level simulator
+export SYNTH_THREADS   ?= 1
+export GATESIM_THREADS ?= 1
+
 # Model checker
 RUMUR ?= rumur
 MODEL_CMD = tools/model.sh
