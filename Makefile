@@ -14,6 +14,10 @@ TEST         ?=
 SEED         ?=
 UNITS        ?= phc csr txdma txbuf txsched secy_tx gcm txmac rxmac secy_rx rxdma
 SYNTH_UNITS  ?= phc csr txdma txbuf txsched secy_tx gcm txmac rxmac secy_rx rxdma
+GATE_NETLIST ?= $(BUILD)/synth/top/ul_top.v
+GATE_TEST    ?= smoke
+GATE_SEED    ?= 1
+GATE_ARGS    ?=
 
 PYTHON ?= python3
 
@@ -27,7 +31,7 @@ ifneq ($(TEST),)
   TEST_SELECT = --test $(TEST) $(if $(SEED),--seed $(SEED))
 endif
 
-.PHONY: all lint test elab model formal synth pnr mutants clean
+.PHONY: all lint test elab model formal synth synth_top gatesim pnr mutants clean
 
 all: lint elab test
 
@@ -61,6 +65,16 @@ synth:
 	@for unit in $(SYNTH_UNITS); do \
 	  $(SYNTH_CMD) $$unit $(FILELIST) $(MACRO_DIR) syn $(BUILD)/synth/$$unit || exit 1; \
 	done
+	$(SYNTH_CMD) top $(FILELIST) $(MACRO_DIR) syn $(BUILD)/synth/top
+
+# Full design alone, for the gate-level run
+synth_top:
+	$(SYNTH_CMD) top $(FILELIST) $(MACRO_DIR) syn $(BUILD)/synth/top
+
+# Synthesize the top first, unless a netlist is named on the command line
+gatesim: $(if $(filter command line,$(origin GATE_NETLIST)),,synth_top)
+	$(GATESIM_CMD) $(GATE_NETLIST) dv/tb/tb_gate.f $(BUILD)/gatesim/$(GATE_TEST) \
+	  $(GATE_TEST) $(GATE_SEED) $(GATE_ARGS)
 
 pnr: synth
 	@for unit in $(SYNTH_UNITS); do \
