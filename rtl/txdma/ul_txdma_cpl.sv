@@ -102,9 +102,20 @@ module ul_txdma_cpl
   logic                       retire_go;
   logic    [  WRITE_ID_W-1:0] retire_id;
   logic                       launch;
+  logic    [  RING_IDX_W-1:0] ring_size_q;
+
+  // Take the ring size a cycle late. It reaches the issue index through the
+  // burst sizing and two adders, and the register cuts that path at the port.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ring_size_q <= '0;
+    end else begin
+      ring_size_q <= ring_size;
+    end
+  end
 
   // Accept records while the ring has room
-  assign accept_next = (accept_index + 1'b1 == ring_size) ? '0 : accept_index + 1'b1;
+  assign accept_next = (accept_index + 1'b1 == ring_size_q) ? '0 : accept_index + 1'b1;
   assign ring_full   = (accept_next == ring_head);
   assign rec_ready   = fifo_in_ready && !ring_full;
 
@@ -145,7 +156,7 @@ module ul_txdma_cpl
 
   // Size the burst
   always_comb begin
-    to_wrap = ring_size - issue_index;
+    to_wrap = ring_size_q - issue_index;
     page_index = ring_base[REC_ADDR_SHIFT+:PAGE_RECS_W] + issue_index[PAGE_RECS_W-1:0];
     to_page = (PAGE_RECS_W + 1)'(1 << PAGE_RECS_W) - {1'b0, page_index};
 
@@ -270,8 +281,8 @@ module ul_txdma_cpl
       if (retire_go) begin
         wid_free[retire_id] <= 1'b1;
         retire_rd <= retire_rd + 1'b1;
-        tail_index <= (tail_index + RING_IDX_W'(wid_count[retire_id]) >= ring_size)
-                    ? tail_index + RING_IDX_W'(wid_count[retire_id]) - ring_size
+        tail_index <= (tail_index + RING_IDX_W'(wid_count[retire_id]) >= ring_size_q)
+                    ? tail_index + RING_IDX_W'(wid_count[retire_id]) - ring_size_q
                     : tail_index + RING_IDX_W'(wid_count[retire_id]);
         ev_cpl <= 1'b1;
       end
