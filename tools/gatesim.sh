@@ -31,7 +31,7 @@ fi
 list="$workdir/gate.f"
 printf '%s\n' "${cells[@]}" "$cell_dir/empty.v" "$netlist" >"$list"
 echo "-f $filelist" >>"$list"
-echo "gatesim: $test seed $seed $* on $netlist ($(grep -c . "$list") list lines)"
+echo "gatesim: $test seed $seed${*:+ $*} on $netlist ($(grep -c . "$list") list lines)"
 
 # Build and run from X
 start=$(date +%s)

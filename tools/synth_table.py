@@ -67,10 +67,11 @@ def main():
     row = unit_row(top, outdir)
     (outdir / "row.txt").write_text("\t".join(str(value) for value in row) + "\n")
 
-    # Gather every unit row in the table folder
+    # Gather every unit row in the table folder, with the full top last
     rows = []
     for row_file in sorted(table_dir.glob("*/row.txt")):
         rows.append(row_file.read_text().rstrip("\n").split("\t"))
+    rows.sort(key=lambda line: (line[0] == "ul_top", line[0]))
     header = ("Unit", "Cells", "Flops", "Macros", "Area um2", "Estimate ps",
               "Static ps", "Worst path from", "Worst path to")
     widths = [max(len(str(line[i])) for line in rows + [header]) for i in range(len(header))]
