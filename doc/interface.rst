@@ -1146,39 +1146,39 @@ The scheduler counts each frame on the wire as FRAME_LEN + 4 (FCS) + 8 (preamble
 Gate list
 ~~~~~~~~~
 
-The gate list follows the cycle timer, list execute and list config state machines of IEEE Std 802.1Q-2022, clause 8.6.9. The block keeps two lists of up to 128 entries, the operational list and the pending list, and swaps them at a list change. Every entry holds eight gate states (bit c for class c, 1 open) and a time interval in nanoseconds. The gate list works in whole nanoseconds of flat time ahead (its fraction is ignored), so a release decision sees the gates that will be in force when the frame reaches the wire. Gates apply only to classes whose ring CTRL.QBV bit is set.
+The gate list follows the cycle timer, list execute and list config state machines of IEEE Std 802.1Q-2022, clause 8.6.9. The block keeps two lists of up to 128 entries, the operational list and the pending list, and swaps them at a list change. Every entry holds eight gate states (bit c for class c, 1 open) and a time interval in nanoseconds. The gate list works in whole nanoseconds of flat time. Its cycle timer and list execute run on the lead time, which in each cycle is the nanoseconds of time ahead plus LEAD_NS = 34 ns (the fraction is ignored). The lead makes the gates that a release decision sees those in force where the judged frame starts (see "Gate timing at the scheduler"). The commit reference, the lock, the no-list close time and GCL_STATUS.PENDING follow time ahead itself. Gates apply only to classes whose ring CTRL.QBV bit is set.
 
-In the rules below, w is the cycle in which a register write completes its last address or data handshake. The engine sees a GCL_COMMIT or any admin write in cycle w + 2, and it compares it with the time ahead of cycle w + 1 wherever a rule says that time ahead "has reached" a time.
+In the rules below, w is the cycle in which a register write completes its last address or data handshake. The engine sees a GCL_COMMIT or any admin write in cycle w + 2, and it compares it with the time ahead or the lead time of cycle w + 1 wherever a rule says that one of them "has reached" a time.
 
 Cycles and entries
 ^^^^^^^^^^^^^^^^^^
 
 The operational list repeats with its cycle time C (1 ns to 10^9 ns). Its cycle boundaries are T0 + kC for every integer k, where T0 is the time at which the list became operational, so the list is also defined before T0 (this matters only after a backward clock step). Within a cycle, entry n starts at the sum of the intervals of entries 0 to n - 1 and lasts its own interval. An entry that starts at or after C is not executed. An entry that would end after C is cut at C. When the intervals add up to less than C, the last entry holds its gates until the cycle ends. The executed entries therefore cover the cycle without a gap. An entry with an interval of 0 is executed with zero length, and a gate that it closes counts as closed at that instant.
 
-The open window of class c is a run of time in which its gate is open, and the window that reaches the end of a cycle continues into entry 0 of the next cycle. The longest open window of each class in a list is computed when the list is committed, in nanoseconds. A class whose gate is open in every executed entry has no longest window and is always open.
+A window of class c is a maximal run of whole nanoseconds in which its gate is open, written [opening, close). Runs of open entries merge into one window, and the window that reaches the end of a cycle continues into entry 0 of the next cycle. The longest open window of each class in a list is computed when the list is committed, in nanoseconds. A class whose gate is open in every executed entry has no longest window and is always open.
 
 Gates while no list runs
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
-From the hard reset until the first list change, no list runs and the gates follow GCL_ADMIN_GATES. A write that sets a bit opens that gate at once. A write that clears the bit of a gate that is open takes effect only later, because frames may already have been released under that gate with no close time. The engine then sets the no-list close time to the time ahead of cycle w + 2 plus 4,096 ns. Every gate that is open but cleared in GCL_ADMIN_GATES closes when time ahead reaches that close time, and until then the engine reports that time as its close. A later write that clears another open gate moves the close time of all gates still waiting, and a write that sets a waiting gate again keeps it open. A pending list change ends the no-list gates at its change time.
+From the hard reset until the first list change, no list runs and the gates follow GCL_ADMIN_GATES. A write that sets a bit opens that gate at once, and its window opens at the lead time of cycle w + 1. A write that clears the bit of a gate that is open takes effect only later, because frames may already have been released under that gate with no close time. The engine then sets the no-list close time to the time ahead of cycle w + 2 plus 4,096 ns. Every gate that is open but cleared in GCL_ADMIN_GATES closes at that close time, and until then the engine reports that time as its close. A later write that clears another open gate moves the close time of all gates still waiting, and a write that sets a waiting gate again keeps it open. A pending list change ends the no-list gates at its change time. A step or a set of the clock moves the opening of every open no-list gate to the lead time of the cycle in which ``ahead_stepped`` pulses.
 
 List change
 ^^^^^^^^^^^
 
-A write of 1 to GCL_COMMIT takes the admin values (base time, cycle time, extension and length) and the admin list as they are at that moment. The reference time R is the nanoseconds of time ahead in cycle w + 2, plus 4,096 ns. The change time T is the first cycle boundary of the new list at or after the later of the admin base time and R. This is the admin base time itself when it is at or after R, and otherwise the admin base time plus the smallest whole number of admin cycle times that reaches R. At T the new list becomes the operational list and its entry 0 starts. GCL_STATUS.PENDING is set from the commit until time ahead reaches T.
+A write of 1 to GCL_COMMIT takes the admin values (base time, cycle time, extension and length) and the admin list as they are at that moment. The reference time R is the nanoseconds of time ahead in cycle w + 2, plus 4,096 ns. The change time T is the first cycle boundary of the new list at or after the later of the admin base time and R. This is the admin base time itself when it is at or after R, and otherwise the admin base time plus the smallest whole number of admin cycle times that reaches R. At T the new list becomes the operational list and its entry 0 starts. The engine swaps the lists when the lead time reaches T, and from then on the OPER registers, the operational entries and GCL_STATUS.RUNNING show the new list. GCL_STATUS.PENDING is set from the commit until time ahead reaches T.
 
 The block first copies the admin list into the pending list and computes its gate timing, which takes at most 270 cycles. When the admin base time is before R, a sequential unit then finds T by restoring division of R minus the base time by the cycle time. The list in force keeps controlling the gates during both steps. T becomes known at most 420 cycles after cycle w + 2, so well before it is reached.
 
-The cycle of the old list in which the change falls ends at T. The block makes the comparison T <= S + C + X, where S is the start of a cycle and C and X are the old list's cycle time and cycle-time extension (the GCL_ADMIN_EXT_NS value committed with the old list). It makes it first for the cycle in progress when T becomes known and then at the start of every later cycle. The first cycle for which it holds ends at T instead of S + C. When T is before S + C the cycle is cut at T. When T is after S + C the last executed entry holds its gates until T, so the cycle is extended. The outcome does not depend on the exact moment T becomes known when C + X is below 2.9 us, or when no cycle that starts within 420 cycles after the commit satisfies the comparison.
+The cycle of the old list in which the change falls ends at T. The block makes the comparison T <= S + C + X, where S is the start of a cycle and C and X are the old list's cycle time and cycle-time extension (the GCL_ADMIN_EXT_NS value committed with the old list). It makes it first for the cycle in progress at the lead time when T becomes known and then at the start of every later cycle. The first cycle for which it holds ends at T instead of S + C. When T is before S + C the cycle is cut at T. When T is after S + C the last executed entry holds its gates until T, so the cycle is extended. The outcome does not depend on the exact moment T becomes known when C + X is below 2.9 us, or when no cycle that starts within 420 cycles after the commit satisfies the comparison.
 
 Until the change is locked, a commit replaces it and any admin write cancels it. A replacing commit starts over with its own R, and the replaced change never takes place. A write to any admin register (0x0800 to 0x0818) or admin list entry cancels the change, sets GCL_STATUS.CANCELLED and IRQ_SYS_CAUSE[1], and the list in force keeps running. A new commit is needed.
 
-A change is locked once T is known and time ahead has reached the lock time T - X - 4,096 ns, where X is the cycle-time extension of the list in force (0 while no list runs). A change whose lock time has already passed when T becomes known is locked in that cycle. The lock exists because every frame is released under gates reported at most 10 cycles earlier and lasts at most 2,052 wire bytes (1,645 ns at 10 Gb/s and -1000 ppm). A frame released before the lock therefore ends before T - X, which is the earliest time at which a cancel or a replacement could change the gates, because an extended cycle runs past its nominal end S + C only from T - X on. While the change is locked an admin write cancels nothing (it still updates the admin registers), and a commit waits for the swap. Such a commit takes R as the later of the time ahead in cycle w + 2 and T, plus 4,096 ns. It then counts as a new pending change, which an admin write can cancel until that change is locked in turn. A waiting commit can itself be cancelled by an admin write.
+A change is locked once T is known and time ahead has reached the lock time T - X - 4,096 ns, where X is the cycle-time extension of the list in force (0 while no list runs). A change whose lock time has already passed when T becomes known is locked in that cycle. The lock exists because every frame is released under gates reported at most 10 cycles earlier and lasts at most 2,052 wire bytes (1,645 ns at 10 Gb/s and -1000 ppm). A frame released before the lock therefore ends before T - X, which is the earliest time at which a cancel or a replacement could change the gates, because an extended cycle runs past its nominal end S + C only from T - X on. While the change is locked, and after the swap until time ahead reaches T, an admin write cancels nothing (it still updates the admin registers), and a commit waits for the swap. Such a commit takes R as the later of the time ahead in cycle w + 2 and T, plus 4,096 ns. It then counts as a new pending change, which an admin write can cancel until that change is locked in turn. A waiting commit can itself be cancelled by an admin write.
 
 Gate timing at the scheduler
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The gate-list engine gives the release logic, for each class c, an open flag and an absolute close time in flat nanoseconds, and a settling flag. The engine's outputs follow time ahead by a fixed delay of GCL_DELAY = 7 cycles, defined in package ul_txsched_gcl_pkg.
+The gate-list engine gives the release logic, for each class c, an open flag and the opening and close of the window it reports in flat nanoseconds, and a settling flag. The engine's outputs follow the lead time by a fixed delay of GCL_DELAY = 7 cycles. Both constants are defined in package ul_txsched_gcl_pkg.
 
 .. list-table::
    :header-rows: 1
@@ -1189,10 +1189,13 @@ The gate-list engine gives the release logic, for each class c, an open flag and
      - Meaning
    * - gate_open
      - 8
-     - Bit c set: the gate of class c is open from the time ahead of this cycle up to close_ns[c].
+     - Bit c set: the gate of class c is open at the lead time that the report belongs to.
+   * - open_ns[c]
+     - 64 each
+     - Opening of the window of class c that contains that lead time, in flat nanoseconds. Meaningless while gate_open[c] is clear.
    * - close_ns[c]
      - 64 each
-     - Close time of class c in flat nanoseconds, all ones when the gate never closes. Meaningless while gate_open[c] is clear.
+     - Close of that window in flat nanoseconds, all ones when the gate never closes. Meaningless while gate_open[c] is clear.
    * - window_max[c]
      - 64 each
      - Longest open window of class c in nanoseconds, all ones for no limit. Registered.
@@ -1200,11 +1203,19 @@ The gate-list engine gives the release logic, for each class c, an open flag and
      - 1
      - The list position is being derived again after a clock step. Every gate reads closed.
 
-When the flag of class c is set in a cycle whose time ahead has the nanoseconds t, the gate of class c is open at every whole nanosecond x with t <= x < close_ns[c]. This holds under the list in force and under any list change that falls in that span. A commit, cancel or GCL_ADMIN_GATES write that the engine sees after that cycle can change the gates only from 4,096 ns after its own time ahead, which is longer than any frame lasts, so the promise always holds for x below the earlier of the close time and that point. The outputs show such a request at most GCL_DELAY + 1 cycles after the engine sees it.
+When the flag of class c is set in a cycle, the gate of class c is open at every whole nanosecond x with open_ns[c] <= x < close_ns[c]. This holds under the list in force and under any list change that falls in that span. A commit, cancel or GCL_ADMIN_GATES write that the engine sees after that cycle can change the gates only from 4,096 ns after its own time ahead, which is longer than any frame lasts, so the promise always holds for x below the earlier of the close time and that point. The outputs show such a request at most GCL_DELAY + 1 cycles after the engine sees it.
 
-The close time is the end of the current entry plus the time that the gate stays open in the following entries, wrapping into the next cycle. A known change at T counts as a close at T plus the time from the start of the new list's cycle to its first entry that closes the class. A class that the new list's entry 0 closes therefore closes at T, and a class that the new list never closes stays open. While T is not yet known, and in the cycle after a commit, the close time is at most R.
+LEAD_NS covers the ten cycles from the lead time sample to the time sample T of the decision that uses the report (GCL_DELAY and three more, 25.63 ns at +1000 ppm) and the distance from T to the far edge of the launch times that a position owns (at most 7.85 ns, at 10 Gb/s), rounded up to whole nanoseconds. "Release rules" shows that the reported window is then the one in which the judged frame starts.
 
-The engine advances by at most one entry every two cycles. As long as every executed entry lasts at least 6 ns and every cycle (including a cut or extended last cycle) at least 16 ns, the flag and close time of cycle t are those of the entry in force at the time ahead of cycle t - GCL_DELAY, exactly. The two figures follow from the largest increment (+1000 ppm), at which whole-nanosecond time ahead moves by at most 6 ns in two cycles and 16 ns in six. The bound checker asserts that the engine takes every entry end and cycle start in the first cycle that time ahead reaches it unless one of the exceptions below applies. The exceptions to the fixed delay are the following:
+The close is the end of the current entry plus the time that the gate stays open in the following entries, wrapping into the next cycle. A known change at T counts as a close at T plus the time from the start of the new list's cycle to its first entry that closes the class. A class that the new list's entry 0 closes therefore closes at T, and a class that the new list never closes stays open. While T is not yet known, and in the cycle after a commit, the close is at most R.
+
+The opening is the start of the first entry of the run of executed entries in which the gate of the class is open. The engine follows the entries in the order it executes them, so a run continues across a cycle start and across a list change at T, also when the old list's last cycle was cut or extended. An entry with an interval of 0 that closes the class ends the run. In three cases the engine reports a later opening than the list gives, which is safe because it only shortens the window:
+
+- The first list after a time in which no list ran opens its windows no earlier than its change time T.
+- After a re-derivation (see "Clock steps") every window opens no earlier than the cycle boundary at which the engine restarts.
+- While no list runs, a window opens as given in "Gates while no list runs".
+
+The engine advances by at most one entry every two cycles. As long as every executed entry lasts at least 6 ns and every cycle (including a cut or extended last cycle) at least 16 ns, the flag, opening and close of cycle t are those of the entry in force at the lead time of cycle t - GCL_DELAY, exactly. The two figures follow from the largest increment (+1000 ppm), at which the whole-nanosecond lead time moves by at most 6 ns in two cycles and 16 ns in six. The bound checker asserts that the engine takes every entry end and cycle start in the first cycle that the lead time reaches it unless one of the exceptions below applies. The exceptions to the fixed delay are the following:
 
 - A shorter entry or cycle makes the engine fall behind. It then reports an earlier entry, whose close is earlier or equal, so the promise still holds but a gate can read closed for some cycles after it has opened. When the engine finds at a cycle start that the whole new cycle has already passed, it re-derives its position as after a step (see below), without setting ``settling``. A list whose cycle is shorter than about 2 cycles per entry plus 6 cycles can never be followed, and its gates read closed most of the time.
 - For five cycles after a cancel or replace of a change whose time was known, every gate reads closed.
@@ -1217,7 +1228,7 @@ The longest window given to the release logic is that of the operational list wh
 Clock steps
 ^^^^^^^^^^^
 
-A step or a set of the clock moves time ahead in one cycle, forward or backward. While a list runs or a change time is known, every gate reads closed from that cycle, and ``settling`` is set from the next cycle on. The engine first makes a pending change that the old time ahead had reached or the new time ahead has reached. It aborts any change search in progress, so the division unit is free, and finds the cycle boundary at or before the new time ahead plus 256 ns from the operational list by restoring division (69 cycles). It waits for time ahead to reach that boundary if it lies ahead, restarts at entry 0 of that cycle, and catches up with time ahead one entry every two cycles. ``settling`` stays set until the engine has caught up, or for at most 264 cycles of catch-up, and then 5 cycles more while the close pipeline empties.
+A step or a set of the clock moves time ahead in one cycle, forward or backward. While a list runs or a change time is known, every gate reads closed from that cycle, and ``settling`` is set from the next cycle on. The engine first makes a pending change that the old lead time had reached or the new lead time has reached. It aborts any change search in progress, so the division unit is free, and finds the cycle boundary at or before the new lead time plus 256 ns from the operational list by restoring division (69 cycles). It waits for the lead time to reach that boundary if it lies ahead, restarts at entry 0 of that cycle, and catches up with the lead time one entry every two cycles. ``settling`` stays set until the engine has caught up, or for at most 264 cycles of catch-up, and then 5 cycles more while the close pipeline empties.
 
 With every executed entry at least 6 ns long, ``settling`` falls at most 384 cycles after the step reaches time ahead, at every increment within +/-1000 ppm (the bound checker asserts it). This is 72 cycles to the end of the division, at most 32 cycles of waiting for the boundary at -1000 ppm, 264 cycles of catch-up for 128 entries, and the flush. With shorter entries the catch-up can be cut off, and the outputs are then late as described above but the promise holds.
 
@@ -1239,9 +1250,11 @@ A decision is taken in cycle r - 1, and its command and release token appear in 
    * - T
      - Time ahead sampled in cycle r - 7, in 2^-32 ns. It equals the time now of the word that carries the SFD of a lane-0 start, and is the T of "Launch rounding".
    * - D
-     - The engine delay, 7 cycles: the gate-list engine reports in cycle t the entry in force at the time ahead of cycle t - D (see "Gate list").
+     - The engine delay, 7 cycles: the gate-list engine reports in cycle t the entry in force at the lead time of cycle t - D (see "Gate list").
    * - G
-     - The gate state and close time that the engine reports in cycle r - 10. The gate of class c is open in G when the engine reports it open, and it then stays open up to the close time C (in whole ns, or no close).
+     - The report of the engine in cycle r - 10, which belongs to the lead time of cycle r - 17 (the nanoseconds of time ahead in cycle r - 17 plus 34). The gate of class c is open in G when the engine reports it open, with the window [O, C) of "Gate timing at the scheduler" (whole ns, C possibly no close).
+   * - U
+     - The upper end of the half-open interval of launch times that a start position owns (see "Launch rounding"). It is T + 5b for the lane-4 position of the slot and the boundary with the lane-4 position of the next valid word for its lane-0 position.
    * - P
      - The frame's wire length in 4-byte positions, ceil(W / 4), where W is the wire length of "Wire length" (gap included).
    * - S
@@ -1267,11 +1280,22 @@ A decision is taken in cycle r - 1, and its command and release token appear in 
      - 13,757,639,245 (3.20320 ns)
      - 5,503,055,698 (1.28128 ns)
 
-A frame of a class with CTRL.QBV set is released only when its gate is open in G and E is no later than C (E <= C x 2^32). The same test is used for a lane-0 and a lane-4 start, so it is conservative by four byte times for a lane-4 start. Because G is sampled three cycles before T, the interval that G covers starts no later than the /S/ of the frame at both rates and both start lanes. Every byte from /S/ to the end of the gap therefore lies in an open window. A class without CTRL.QBV ignores the gates.
+A frame of a class with CTRL.QBV set passes the gate check at a start position when its gate is open in G, the opening lies before the end of the launch times that the position owns (O x 2^32 < U), and E is no later than the close (E <= C x 2^32). A start position therefore counts as at or after the opening when the opening lies in or before its interval. The same end bound E is used for a lane-0 and a lane-4 start, so the close side is conservative by four byte times for a lane-4 start. A class without CTRL.QBV ignores the gates.
 
-A frame is too long for its class when floor(S / 2^32) + M is greater than the class's longest open window in the operational list, which the engine reports in whole ns. The margin M is 35 ns. It is ceil((D + 6) x 2.56256 ns) + 1 ns, the most time from the opening of a window to the first slot whose G shows it open (D cycles of engine delay, 3 cycles from G to T, 1 increment to the first time-ahead sample in the window and 2 cycles to the next 10 Gb/s word), plus 1 ns for the rounding of S. Every frame that is not too long therefore fits the longest window when no other class holds the wire and no slew runs. The slew allowance K is not part of this test. While a forward slew runs, a frame that is not too long can wait until K has become small enough, at the latest until the slew ends. A class that is always open, or any class while no list runs, has no longest window and no frame of it is too long. When the engine falls behind its delay D, because the list has entries shorter than it can follow (see "Gate list"), a frame that is not too long can wait for more than one cycle of the list.
+Without a forward slew, and while the engine keeps its fixed delay, the lead time that G belongs to lies after U - 1 ns and before T + 19 ns, at both rates and at every increment from -1000 to +1000 ppm. Every frame lasts longer than that (S is at least 26.9 ns), so G shows the window in which the frame starts whenever it starts in one, and the check is exact: a frame passes at a start position exactly when a window [O, C) of its class has O x 2^32 < U and E <= C x 2^32. A launch-time frame whose launch time lies in a window of its class, and whose end bound E is no later than that window's close, therefore passes at its launch position, also when the launch time equals the opening. A frame without a launch time can take the first start position that counts as at or after the opening.
 
-Each class queue shows one frame at a time. When the decision on a frame of a class is taken in cycle d and the buffer already holds the next frame of that class, the next frame is shown in cycle d + 4 and first judged in cycle d + 8. A class therefore retires at most one error completion every 8 cycles. A launch-time frame that waits behind k frames of its class that complete with errors is judged at the earliest 8k cycles after the first of them, and completes as LATE if its position has passed by then. This matters after a forward step or set, which can make many queued launch times pass at once.
+Two margins remain, and every byte from the SFD to the end of the gap lies in the window apart from the first:
+
+- The rounding to a start position. The SFD can precede the opening by less than half the distance to the next start position. This is at most a quarter of the increment at 25 Gb/s (0.64064 ns at +1000 ppm) and at most 2.24224 ns at 10 Gb/s (+1000 ppm, between words three cycles apart). While a forward slew runs the distance between words can grow by one nanosecond a cycle, and the figures become 1.14064 ns and 3.74224 ns.
+- The increment bound on the span. S takes every position at 1.28128 ns (25 Gb/s) or 3.20320 ns (10 Gb/s, plus 1.28128 ns once), the position time at +1000 ppm rounded up, so E can lie after the end of the gap by 0.1 % of the span at the nominal rate and 0.2 % at -1000 ppm, by the rounding of the wire length up to whole positions, and at 10 Gb/s by BASE.
+
+While a forward slew runs, the lead time can fall behind T by the nanoseconds that the slew adds in cycles r - 16 to r - 7, up to 10 ns. A launch-time frame whose launch time lies at least 7 ns (25 Gb/s) or 13 ns (10 Gb/s) after the opening of its window is judged as without a slew. Closer to the opening, G can still show the window before or a closed gate, and the frame then completes as GATE. A frame without a launch time can start some positions after the first one at or after the opening.
+
+A frame is too long for its class when floor(S / 2^32) + M is greater than the class's longest open window in the operational list, which the engine reports in whole ns. The margin M is 1 ns at both rates, for the rounding of S down to whole ns. No margin is needed at the opening, because the time T of the first start position that counts as at or after an opening lies before the opening when no slew runs (by at least 0.15 ns at 10 Gb/s and 0.31 ns at 25 Gb/s). Every frame that is not too long therefore fits the longest window at its first start position when no other class holds the wire and no slew runs. A window of floor(S / 2^32) + 1 ns passes the frame, and a longest window 1 ns shorter makes it too long. The slew allowance K is not part of this test. While a forward slew runs, a frame that is not too long can wait until K has become small enough, at the latest until the slew ends. A class that is always open, or any class while no list runs, has no longest window and no frame of it is too long. When the engine falls behind its delay D, because the list has entries shorter than it can follow (see "Gate list"), a frame that is not too long can wait for more than one cycle of the list.
+
+Each class queue shows one frame at a time. When the decision on a frame of a class is taken in cycle d and the buffer already holds the next frame of that class, the next frame is shown in cycle d + 4 and first judged in cycle d + 8.
+
+An error completion takes no wire time, so it does not wait for a start position. A frame that completes with an error is decided in the first cycle, from the cycle in which it is first judged, in which decisions are taken (transmit enabled and not stopped or cleared, space in the completion queue, no held clock adjustment), no class is released and no higher class completes with an error. This is the same at both rates, and at 10 Gb/s it includes the cycles whose slot has no valid word. In such a cycle a launch-time frame completes as LATE when its launch time lies before the interval of the lane-4 position of the next valid word, which is the end of the interval of the lane-0 position of the last valid word. The GATE outcome and the LATE outcome on a busy wire need a start position and are decided only in cycles with a valid word. A class whose frames all complete with errors on an otherwise idle scheduler therefore retires one every 8 cycles exactly, at both rates. A launch-time frame that waits behind k such frames of its class is judged 8k cycles after the first of them, and completes as LATE if its position has passed by then. This matters after a forward step or set, which can make many queued launch times pass at once.
 
 The outcome of a frame at the head of a class with CTRL.QBV set is decided in this order. The first row that applies decides.
 
@@ -1289,18 +1313,18 @@ The outcome of a frame at the head of a class with CTRL.QBV set is decided in th
      - Completes as TOO_LONG at once, also when it has a launch time.
    * - Launch-time frame whose launch position has passed
      - Completes as LATE.
-   * - Launch-time frame at its launch position, gate closed in G or E after C
+   * - Launch-time frame at its launch position that fails the gate check there
      - Completes as GATE.
    * - Launch-time frame at its launch position while the wire is busy
      - Completes as LATE.
    * - Launch-time frame at its launch position otherwise
      - Released at that position.
-   * - Frame without a launch time, gate closed in G or E after C
+   * - Frame without a launch time that fails the gate check at every free start position of the slot
      - Waits. It is judged again in the next cycle.
    * - Frame without a launch time otherwise
-     - Released under the other rules (wire free, launch barrier, shaper).
+     - Released under the other rules (wire free, launch barrier, shaper) at the lane-4 position when that is free and passes the check, else at the lane-0 position.
 
-Because G is taken from an earlier time ahead and the engine reports an opening D cycles after it happens, a launch-time frame whose launch time lies shortly after its gate opens can complete as GATE although its bytes would fall inside the window. This never happens when the launch time lies at least 29 ns (25 Gb/s) or 34 ns (10 Gb/s) after the opening and no slew runs. The figures are ceil((D + 3) x 2.56256 ns + F), where F is the distance from T to the far edge of the launch times that a position owns, 9 byte times at 25 Gb/s (2.88 ns) and 9.8 byte times at 10 Gb/s (7.85 ns). While a forward slew runs, add D + 3 ns. Set launch times at least that far after an opening to avoid the GATE outcome. All other outcomes follow exactly from the rules above.
+The proof in ``dv/formal/gate`` shows by k-induction at depth 14 that the check passes a frame exactly under the rule above, and that no closed nanosecond overlaps the span from U to E of a frame that passes, for every engine report that keeps the promise of "Gate timing at the scheduler". The bound checker of the scheduler asserts the same of every release.
 
 When a list change is pending, the engine reports the change time as a close for every class that the new list's first entry closes. A frame of the old list that would end across the change therefore completes as GATE if it has a launch time, and waits for the new list if it has none. Launch-time frames due after the change are judged against the new list.
 
@@ -1309,7 +1333,7 @@ After a step or a set of the clock the engine re-derives the list position and r
 Release of shaped classes
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
-A frame without a launch time of a class with CTRL.CBS set is released only while its shaper allows the class (credit of zero or more). A launch-time frame of such a class is released at its position whatever the credit, and its wire time is counted as sending like that of any other frame. The shaper sees each release in the cycle the frame is released, with its wire length W, and sees a class as waiting while its queue has a frame at the head. For a class with CTRL.QBV set the shaper sees the gate state that the engine reports for time ahead in the same cycle, and for any other class it sees an open gate.
+A frame without a launch time of a class with CTRL.CBS set is released only while its shaper allows the class (credit of zero or more). A launch-time frame of such a class is released at its position whatever the credit, and its wire time is counted as sending like that of any other frame. The shaper sees each release in the cycle the frame is released, with its wire length W, and sees a class as waiting while its queue has a frame at the head. For a class with CTRL.QBV set the shaper sees in cycle t the gate state that the engine reports in the same cycle, which is the gate at the lead time of cycle t - 7 (see "Gate timing at the scheduler"), and for any other class it sees an open gate.
 
 Mode changes while frames are queued
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
