@@ -1289,6 +1289,8 @@ Two margins remain, and every byte from the SFD to the end of the gap lies in th
 - The rounding to a start position. The SFD can precede the opening by less than half the distance to the next start position. This is at most a quarter of the increment at 25 Gb/s (0.64064 ns at +1000 ppm) and at most 2.24224 ns at 10 Gb/s (+1000 ppm, between words three cycles apart). While a forward slew runs the distance between words can grow by one nanosecond a cycle, and the figures become 1.14064 ns and 3.74224 ns.
 - The increment bound on the span. S takes every position at 1.28128 ns (25 Gb/s) or 3.20320 ns (10 Gb/s, plus 1.28128 ns once), the position time at +1000 ppm rounded up, so E can lie after the end of the gap by 0.1 % of the span at the nominal rate and 0.2 % at -1000 ppm, by the rounding of the wire length up to whole positions, and at 10 Gb/s by BASE.
 
+The preamble before the SFD is not part of the check, so /S/ and the preamble can lie before the opening, by at most 7 byte times plus the rounding above.
+
 While a forward slew runs, the lead time can fall behind T by the nanoseconds that the slew adds in cycles r - 16 to r - 7, up to 10 ns. A launch-time frame whose launch time lies at least 7 ns (25 Gb/s) or 13 ns (10 Gb/s) after the opening of its window is judged as without a slew. Closer to the opening, G can still show the window before or a closed gate, and the frame then completes as GATE. A frame without a launch time can start some positions after the first one at or after the opening.
 
 A frame is too long for its class when floor(S / 2^32) + M is greater than the class's longest open window in the operational list, which the engine reports in whole ns. The margin M is 1 ns at both rates, for the rounding of S down to whole ns. No margin is needed at the opening, because the time T of the first start position that counts as at or after an opening lies before the opening when no slew runs (by at least 0.15 ns at 10 Gb/s and 0.31 ns at 25 Gb/s). Every frame that is not too long therefore fits the longest window at its first start position when no other class holds the wire and no slew runs. A window of floor(S / 2^32) + 1 ns passes the frame, and a longest window 1 ns shorter makes it too long. The slew allowance K is not part of this test. While a forward slew runs, a frame that is not too long can wait until K has become small enough, at the latest until the slew ends. A class that is always open, or any class while no list runs, has no longest window and no frame of it is too long. When the engine falls behind its delay D, because the list has entries shorter than it can follow (see "Gate list"), a frame that is not too long can wait for more than one cycle of the list.
