@@ -1122,6 +1122,28 @@ A frame that starts with /S/ in lane 0 carries its SFD in lane 7 of the same wor
 
 The receive timestamp is computed the same way from the cycle in which the word carrying the SFD was at ``xgmii_rxd`` with ``xgmii_rx_valid`` high. The receive completion record carries it.
 
+Gate times refer to the SFD, as launch times and timestamps do. For a frame that passes the gate check at a start position, every byte that starts at or after the end U of the launch times that the position owns lies inside the window, up to the end of the gap (see "Release rules"). Only the bytes before U can start before the opening, by less than the figures below. The byte time in them is that of +1000 ppm.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Bytes before the opening
+     - 25 Gb/s
+     - 10 Gb/s
+   * - /S/ and the preamble
+     - 2.88288 ns
+     - 8.48848 ns
+   * - The SFD and the data bytes before U
+     - 0.64064 ns
+     - 2.24224 ns
+   * - /S/ and the preamble, forward slew running
+     - 3.38288 ns
+     - 11.48848 ns
+   * - The SFD and the data bytes before U, forward slew running
+     - 1.14064 ns
+     - 3.74224 ns
+
 Release-to-SFD latency
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1146,7 +1168,7 @@ The scheduler counts each frame on the wire as FRAME_LEN + 4 (FCS) + 8 (preamble
 Gate list
 ~~~~~~~~~
 
-The gate list follows the cycle timer, list execute and list config state machines of IEEE Std 802.1Q-2022, clause 8.6.9. The block keeps two lists of up to 128 entries, the operational list and the pending list, and swaps them at a list change. Every entry holds eight gate states (bit c for class c, 1 open) and a time interval in nanoseconds. The gate list works in whole nanoseconds of flat time. Its cycle timer and list execute run on the lead time, which in each cycle is the nanoseconds of time ahead plus LEAD_NS = 34 ns (the fraction is ignored). The lead makes the gates that a release decision sees those in force where the judged frame starts (see "Gate timing at the scheduler"). The commit reference, the lock, the no-list close time and GCL_STATUS.PENDING follow time ahead itself. Gates apply only to classes whose ring CTRL.QBV bit is set.
+The gate list follows the cycle timer, list execute and list config state machines of IEEE Std 802.1Q-2022, clause 8.6.9. The block keeps two lists of up to 128 entries, the operational list and the pending list, and swaps them at a list change. Every entry holds eight gate states (bit c for class c, 1 open) and a time interval in nanoseconds. The gate list works in whole nanoseconds of flat time. Its cycle timer and list execute run on the lead time, which in each cycle is the nanoseconds of time ahead plus LEAD_NS = 44 ns (the fraction is ignored). The lead makes the gates that a release decision sees those in force where the judged frame starts (see "Gate timing at the scheduler"). The commit reference, the lock, the no-list close time and GCL_STATUS.PENDING follow time ahead itself. Gates apply only to classes whose ring CTRL.QBV bit is set.
 
 In the rules below, w is the cycle in which a register write completes its last address or data handshake. The engine sees a GCL_COMMIT or any admin write in cycle w + 2, and it compares it with the time ahead or the lead time of cycle w + 1 wherever a rule says that one of them "has reached" a time.
 
@@ -1155,12 +1177,12 @@ Cycles and entries
 
 The operational list repeats with its cycle time C (1 ns to 10^9 ns). Its cycle boundaries are T0 + kC for every integer k, where T0 is the time at which the list became operational, so the list is also defined before T0 (this matters only after a backward clock step). Within a cycle, entry n starts at the sum of the intervals of entries 0 to n - 1 and lasts its own interval. An entry that starts at or after C is not executed. An entry that would end after C is cut at C. When the intervals add up to less than C, the last entry holds its gates until the cycle ends. The executed entries therefore cover the cycle without a gap. An entry with an interval of 0 is executed with zero length, and a gate that it closes counts as closed at that instant.
 
-A window of class c is a maximal run of whole nanoseconds in which its gate is open, written [opening, close). Runs of open entries merge into one window, and the window that reaches the end of a cycle continues into entry 0 of the next cycle. The longest open window of each class in a list is computed when the list is committed, in nanoseconds. A class whose gate is open in every executed entry has no longest window and is always open.
+A window of class c is a run of executed entries in which its gate is open, from the start of the first to the end of the last, written [opening, close) in whole nanoseconds. Consecutive open entries merge into one window, also across a cycle start and across a list change, and the window that reaches the end of a cycle continues into entry 0 of the next cycle. An entry that closes the class ends the window, also when its interval is 0. A window that opens again after such a zero-length entry opens at the same instant, so the two windows touch but are not merged. The longest open window of each class in a list is computed with the same rule when the list is committed, in nanoseconds. A class whose gate is open in every executed entry has no longest window and is always open.
 
 Gates while no list runs
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
-From the hard reset until the first list change, no list runs and the gates follow GCL_ADMIN_GATES. A write that sets a bit opens that gate at once, and its window opens at the lead time of cycle w + 1. A write that clears the bit of a gate that is open takes effect only later, because frames may already have been released under that gate with no close time. The engine then sets the no-list close time to the time ahead of cycle w + 2 plus 4,096 ns. Every gate that is open but cleared in GCL_ADMIN_GATES closes at that close time, and until then the engine reports that time as its close. A later write that clears another open gate moves the close time of all gates still waiting, and a write that sets a waiting gate again keeps it open. A pending list change ends the no-list gates at its change time. A step or a set of the clock moves the opening of every open no-list gate to the lead time of the cycle in which ``ahead_stepped`` pulses.
+From the hard reset until the first list change, no list runs and the gates follow GCL_ADMIN_GATES. A write that sets a bit opens that gate at once. Its window opens at the lead time of cycle w + 1, and the first report that shows it open is that of cycle w + 8, which belongs to that lead time. A write that clears the bit of a gate that is open takes effect only later, because frames may already have been released under that gate with no close time. The engine then sets the no-list close time to the time ahead of cycle w + 2 plus 4,096 ns. Every gate that is open but cleared in GCL_ADMIN_GATES closes at that close time, and until then the engine reports that time as its close. A later write that clears another open gate moves the close time of all gates still waiting, and a write that sets a waiting gate again keeps it open. A pending list change ends the no-list gates at its change time. A step or a set of the clock makes every no-list gate that is open count as open since before the step. If ``ahead_stepped`` pulses in cycle s, the reports from cycle s + 1 on give such a gate the opening 0.
 
 List change
 ^^^^^^^^^^^
@@ -1205,7 +1227,7 @@ The gate-list engine gives the release logic, for each class c, an open flag and
 
 When the flag of class c is set in a cycle, the gate of class c is open at every whole nanosecond x with open_ns[c] <= x < close_ns[c]. This holds under the list in force and under any list change that falls in that span. A commit, cancel or GCL_ADMIN_GATES write that the engine sees after that cycle can change the gates only from 4,096 ns after its own time ahead, which is longer than any frame lasts, so the promise always holds for x below the earlier of the close time and that point. The outputs show such a request at most GCL_DELAY + 1 cycles after the engine sees it.
 
-LEAD_NS covers the ten cycles from the lead time sample to the time sample T of the decision that uses the report (GCL_DELAY and three more, 25.63 ns at +1000 ppm) and the distance from T to the far edge of the launch times that a position owns (at most 7.85 ns, at 10 Gb/s), rounded up to whole nanoseconds. "Release rules" shows that the reported window is then the one in which the judged frame starts.
+LEAD_NS covers the ten cycles from the lead time sample to the time sample T of the decision that uses the report (GCL_DELAY and three more), four more cycles by which the engine can take a cycle start late (see the exceptions below), and the distance from T to the far edge of the launch times that a position owns (at most 7.85 ns, at 10 Gb/s). That is 14 x 2.56256 ns + 7.84784 ns at +1000 ppm, rounded up to whole nanoseconds. "Release rules" shows that the reported window is then the one in which the judged frame starts.
 
 The close is the end of the current entry plus the time that the gate stays open in the following entries, wrapping into the next cycle. A known change at T counts as a close at T plus the time from the start of the new list's cycle to its first entry that closes the class. A class that the new list's entry 0 closes therefore closes at T, and a class that the new list never closes stays open. While T is not yet known, and in the cycle after a commit, the close is at most R.
 
@@ -1218,8 +1240,8 @@ The opening is the start of the first entry of the run of executed entries in wh
 The engine advances by at most one entry every two cycles. As long as every executed entry lasts at least 6 ns and every cycle (including a cut or extended last cycle) at least 16 ns, the flag, opening and close of cycle t are those of the entry in force at the lead time of cycle t - GCL_DELAY, exactly. The two figures follow from the largest increment (+1000 ppm), at which the whole-nanosecond lead time moves by at most 6 ns in two cycles and 16 ns in six. The bound checker asserts that the engine takes every entry end and cycle start in the first cycle that the lead time reaches it unless one of the exceptions below applies. The exceptions to the fixed delay are the following:
 
 - A shorter entry or cycle makes the engine fall behind. It then reports an earlier entry, whose close is earlier or equal, so the promise still holds but a gate can read closed for some cycles after it has opened. When the engine finds at a cycle start that the whole new cycle has already passed, it re-derives its position as after a step (see below), without setting ``settling``. A list whose cycle is shorter than about 2 cycles per entry plus 6 cycles can never be followed, and its gates read closed most of the time.
-- For five cycles after a cancel or replace of a change whose time was known, every gate reads closed.
-- A cycle start that falls within four cycles after such a cancel or replace, after the change time becomes known, or after a re-derivation, is made up to four cycles late.
+- After a cancel or replace of a change whose time was known, which the engine sees in cycle w + 2, every gate reads closed in the reports of cycles w + 3 to w + 7.
+- A cycle start that falls within four cycles after such a cancel or replace, after the change time becomes known, or after a re-derivation, is made up to four cycles late. LEAD_NS includes these four cycles, so a late cycle start changes no decision unless a slew runs.
 
 Lists with entries shorter than 6 ns are a known limit. Because the engine lags behind such entries, a window that follows them is reported late and shorter than it is, so a frame that is not too long for its class can wait for many list cycles, and a launch-time frame near the start of such a window can complete as GATE. Keep every executed entry at least 6 ns long, or merge runs of entries in which the class's gate does not change.
 
@@ -1252,7 +1274,7 @@ A decision is taken in cycle r - 1, and its command and release token appear in 
    * - D
      - The engine delay, 7 cycles: the gate-list engine reports in cycle t the entry in force at the lead time of cycle t - D (see "Gate list").
    * - G
-     - The report of the engine in cycle r - 10, which belongs to the lead time of cycle r - 17 (the nanoseconds of time ahead in cycle r - 17 plus 34). The gate of class c is open in G when the engine reports it open, with the window [O, C) of "Gate timing at the scheduler" (whole ns, C possibly no close).
+     - The report of the engine in cycle r - 10, which belongs to the lead time of cycle r - 17 (the nanoseconds of time ahead in cycle r - 17 plus 44). The gate of class c is open in G when the engine reports it open, with the window [O, C) of "Gate timing at the scheduler" (whole ns, C possibly no close).
    * - U
      - The upper end of the half-open interval of launch times that a start position owns (see "Launch rounding"). It is T + 5b for the lane-4 position of the slot and the boundary with the lane-4 position of the next valid word for its lane-0 position.
    * - P
@@ -1282,22 +1304,29 @@ A decision is taken in cycle r - 1, and its command and release token appear in 
 
 A frame of a class with CTRL.QBV set passes the gate check at a start position when its gate is open in G, the opening lies before the end of the launch times that the position owns (O x 2^32 < U), and E is no later than the close (E <= C x 2^32). A start position therefore counts as at or after the opening when the opening lies in or before its interval. The same end bound E is used for a lane-0 and a lane-4 start, so the close side is conservative by four byte times for a lane-4 start. A class without CTRL.QBV ignores the gates.
 
-Without a forward slew, and while the engine keeps its fixed delay, the lead time that G belongs to lies after U - 1 ns and before T + 19 ns, at both rates and at every increment from -1000 to +1000 ppm. Every frame lasts longer than that (S is at least 26.9 ns), so G shows the window in which the frame starts whenever it starts in one, and the check is exact: a frame passes at a start position exactly when a window [O, C) of its class has O x 2^32 < U and E <= C x 2^32. A launch-time frame whose launch time lies in a window of its class, and whose end bound E is no later than that window's close, therefore passes at its launch position, also when the launch time equals the opening. A frame without a launch time can take the first start position that counts as at or after the opening.
+Without a slew, and while the engine keeps its fixed delay, the lead time that G belongs to lies after T + 17.37 ns and no later than T + 18.43 ns, at both rates and at every increment from -1000 to +1000 ppm. This is after U - 1 ns, also when the engine takes a cycle start up to four cycles late, and before the end of every frame (S is at least 26.9 ns). G therefore shows the window in which the frame starts whenever it starts in one, and the check is exact: a frame passes at a start position exactly when a window [O, C) of its class has O x 2^32 < U and E <= C x 2^32. A launch-time frame whose launch time lies in a window of its class, and whose end bound E is no later than that window's close, therefore passes at its launch position, also when the launch time equals the opening. A frame without a launch time can take the first start position that counts as at or after the opening.
 
-Two margins remain, and every byte from the SFD to the end of the gap lies in the window apart from the first:
+Two margins remain:
 
-- The rounding to a start position. The SFD can precede the opening by less than half the distance to the next start position. This is at most a quarter of the increment at 25 Gb/s (0.64064 ns at +1000 ppm) and at most 2.24224 ns at 10 Gb/s (+1000 ppm, between words three cycles apart). While a forward slew runs the distance between words can grow by one nanosecond a cycle, and the figures become 1.14064 ns and 3.74224 ns.
+- The rounding to a start position. The SFD can precede the opening by less than half the distance to the next start position. This is at most a quarter of the increment at 25 Gb/s (0.64064 ns at +1000 ppm) and at most 2.24224 ns at 10 Gb/s (+1000 ppm, between words three cycles apart). While a forward slew runs the distance between words can grow by one nanosecond a cycle, and the figures become 1.14064 ns and 3.74224 ns. "Byte time and SFD time" lists the bytes that can start before the opening.
 - The increment bound on the span. S takes every position at 1.28128 ns (25 Gb/s) or 3.20320 ns (10 Gb/s, plus 1.28128 ns once), the position time at +1000 ppm rounded up, so E can lie after the end of the gap by 0.1 % of the span at the nominal rate and 0.2 % at -1000 ppm, by the rounding of the wire length up to whole positions, and at 10 Gb/s by BASE.
 
-The preamble before the SFD is not part of the check, so /S/ and the preamble can lie before the opening, by at most 7 byte times plus the rounding above.
+While a forward slew runs, the lead time falls behind by the nanoseconds that the slew adds in cycles r - 16 to r - 7, up to 10 ns. At 25 Gb/s this changes no outcome while the engine keeps its fixed delay. At 10 Gb/s a launch-time frame whose launch time lies at least 2 ns after the opening of its window is judged as without a slew. After a cycle start that the engine takes late, the distance is 11 ns at 25 Gb/s and 17 ns at 10 Gb/s. Closer to the opening, G can still show the window before or a closed gate, and the frame then completes as GATE. A frame without a launch time can start some positions after the first one at or after the opening.
 
-While a forward slew runs, the lead time can fall behind T by the nanoseconds that the slew adds in cycles r - 16 to r - 7, up to 10 ns. A launch-time frame whose launch time lies at least 7 ns (25 Gb/s) or 13 ns (10 Gb/s) after the opening of its window is judged as without a slew. Closer to the opening, G can still show the window before or a closed gate, and the frame then completes as GATE. A frame without a launch time can start some positions after the first one at or after the opening.
+While a backward slew runs, the lead time can lie up to 10 ns later, no later than T + 28.43 ns. Only a frame of at most 22 positions at 25 Gb/s (88 wire bytes) is shorter than that, and such a frame whose end bound lies less than 1.6 ns before the close of its window can complete as GATE or wait.
 
-A frame is too long for its class when floor(S / 2^32) + M is greater than the class's longest open window in the operational list, which the engine reports in whole ns. The margin M is 1 ns at both rates, for the rounding of S down to whole ns. No margin is needed at the opening, because the time T of the first start position that counts as at or after an opening lies before the opening when no slew runs (by at least 0.15 ns at 10 Gb/s and 0.31 ns at 25 Gb/s). Every frame that is not too long therefore fits the longest window at its first start position when no other class holds the wire and no slew runs. A window of floor(S / 2^32) + 1 ns passes the frame, and a longest window 1 ns shorter makes it too long. The slew allowance K is not part of this test. While a forward slew runs, a frame that is not too long can wait until K has become small enough, at the latest until the slew ends. A class that is always open, or any class while no list runs, has no longest window and no frame of it is too long. When the engine falls behind its delay D, because the list has entries shorter than it can follow (see "Gate list"), a frame that is not too long can wait for more than one cycle of the list.
+A frame is too long for its class when floor(S / 2^32) + M is greater than the class's longest open window in the operational list, which the engine reports in whole ns. The margin M is 1 ns at both rates, for the rounding of S down to whole ns. No margin is needed at the opening, because the time T of the first start position that counts as at or after an opening lies before the opening when no slew runs (by at least 0.15 ns at 10 Gb/s and 0.31 ns at 25 Gb/s). Every frame that is not too long therefore fits the longest window at its first start position when no other class holds the wire and no slew runs. A window of floor(S / 2^32) + 1 ns passes the frame, and a longest window 1 ns shorter makes it too long. The slew allowance K is not part of this test. While a forward slew runs, a frame that is not too long can wait until K has become small enough, at the latest until the slew ends. A class that is always open, or any class while no list runs, has no longest window and no frame of it is too long. When the engine falls behind its delay D, because the list has entries shorter than it can follow (see "Gate list"), a frame that is not too long can wait for more than one cycle of the list. When such short entries lie before the opening of the class's longest window in every cycle, the engine reports that window late by the same amount each time, and a frame that fits only near its start can wait indefinitely.
 
 Each class queue shows one frame at a time. When the decision on a frame of a class is taken in cycle d and the buffer already holds the next frame of that class, the next frame is shown in cycle d + 4 and first judged in cycle d + 8.
 
-An error completion takes no wire time, so it does not wait for a start position. A frame that completes with an error is decided in the first cycle, from the cycle in which it is first judged, in which decisions are taken (transmit enabled and not stopped or cleared, space in the completion queue, no held clock adjustment), no class is released and no higher class completes with an error. This is the same at both rates, and at 10 Gb/s it includes the cycles whose slot has no valid word. In such a cycle a launch-time frame completes as LATE when its launch time lies before the interval of the lane-4 position of the next valid word, which is the end of the interval of the lane-0 position of the last valid word. The GATE outcome and the LATE outcome on a busy wire need a start position and are decided only in cycles with a valid word. A class whose frames all complete with errors on an otherwise idle scheduler therefore retires one every 8 cycles exactly, at both rates. A launch-time frame that waits behind k such frames of its class is judged 8k cycles after the first of them, and completes as LATE if its position has passed by then. This matters after a forward step or set, which can make many queued launch times pass at once.
+The scheduler takes a decision in cycle d only when all of the following hold. Otherwise no class is released and no error completes in that cycle.
+
+- CTRL.TX_ENABLE is 1 and no TX soft reset is in progress (from the write that starts it until it has cleared).
+- The completion queue has a free entry. It holds 16 entries. Every decision takes one, and the entry is freed in the cycle its record leaves toward the transmit DMA. Records leave in decision order, and a sent frame's record waits for its SFD timestamp.
+- No held clock adjustment stops decisions: none from cycle w + 6 of the adjustment to cycle s + 10, where s is the cycle in which ``ahead_changed`` pulses (see "Time now and time ahead").
+- For a class with CTRL.QBV set, ``settling`` was low in cycles d - 9 to d - 1. ``settling`` is bounded (see "Clock steps") but its fall is not given to the cycle, so outcomes of Qbv classes during the first 393 cycles after a step or set while a list runs are not defined exactly.
+
+An error completion takes no wire time, so it does not wait for a start position. A frame that completes with an error is decided in the first cycle, from the cycle in which it is first judged, in which a decision is taken for its class, no class is released and no higher class completes with an error. This is the same at both rates, and at 10 Gb/s it includes the cycles whose slot has no valid word. In such a cycle a launch-time frame completes as LATE when its launch time lies before the interval of the lane-4 position of the next valid word, which is the end of the interval of the lane-0 position of the last valid word. The GATE outcome and the LATE outcome on a busy wire need a start position and are decided only in cycles with a valid word. A class whose frames all complete with errors on an otherwise idle scheduler therefore retires one every 8 cycles exactly, at both rates. A launch-time frame that waits behind k such frames of its class is judged 8k cycles after the first of them, and completes as LATE if its position has passed by then. This matters after a forward step or set, which can make many queued launch times pass at once.
 
 The outcome of a frame at the head of a class with CTRL.QBV set is decided in this order. The first row that applies decides.
 
