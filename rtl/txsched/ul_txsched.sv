@@ -62,6 +62,7 @@ module ul_txsched
 
   // Gate-list engine and shapers
   logic        [NUM_CLASSES-1:0] gcl_gate_open;
+  logic        [  FLAT_NS_W-1:0] gcl_open_ns    [NUM_CLASSES];
   logic        [  FLAT_NS_W-1:0] gcl_close_ns   [NUM_CLASSES];
   logic        [  FLAT_NS_W-1:0] gcl_window_max [NUM_CLASSES];
   logic                          gcl_settling;
@@ -140,7 +141,8 @@ module ul_txsched
   logic        [NUM_CLASSES-1:0] s4_fit;
   logic                          s4_slot;
   logic        [NUM_CLASSES-1:0] s4_qbv;
-  logic        [NUM_CLASSES-1:0] s4_gate_fit;
+  logic        [NUM_CLASSES-1:0] s4_gate_fit4;
+  logic        [NUM_CLASSES-1:0] s4_gate_fit0;
   logic        [NUM_CLASSES-1:0] s4_too_long;
   logic                          s4_settle;
 
@@ -208,6 +210,7 @@ module ul_txsched
       .ahead_flat   (time_bus.ahead_flat),
       .ahead_stepped(time_bus.ahead_stepped),
       .gate_open    (gcl_gate_open),
+      .open_ns      (gcl_open_ns),
       .close_ns     (gcl_close_ns),
       .window_max   (gcl_window_max),
       .settling     (gcl_settling)
@@ -419,7 +422,7 @@ module ul_txsched
     end
   end
 
-  // Gate state three cycles before the slot against the frame's end bound
+  // Window reported three cycles before the slot against the frame's positions and end bound
   ul_txsched_gate #(
       .DELTA_NS_W (DELTA_NS_W),
       .DELTA_W    (DELTA_W),
@@ -429,6 +432,7 @@ module ul_txsched
       .rst_n      (rst_n),
       .clear      (cfg.tx_clear),
       .gate_open  (gcl_gate_open),
+      .open_ns    (gcl_open_ns),
       .close_ns   (gcl_close_ns),
       .window_max (gcl_window_max),
       .settling   (gcl_settling),
@@ -437,7 +441,10 @@ module ul_txsched
       .slot_ns_low(slot_ns_low[DELTA_NS_W+1:0]),
       .threshold  (s3_gate_thr),
       .length_ns  (s3_length_ns),
-      .fit        (s4_gate_fit),
+      .off_mid    (off_mid),
+      .off_hi     (off_hi),
+      .fit4       (s4_gate_fit4),
+      .fit0       (s4_gate_fit0),
       .too_long   (s4_too_long),
       .settle     (s4_settle)
   );
@@ -510,29 +517,33 @@ module ul_txsched
   assign may_decide = cfg.tx_enable && !cfg.tx_stop && !cfg.tx_clear && cpl_space && !adjusting;
   assign live       = s4_valid & ~kill & ~(s4_qbv &{NUM_CLASSES{s4_settle}});
 
-  // Verdicts per class, where a Qbv class without a launch time waits for its gate
+  // Verdicts per class, where a Qbv class without a launch time waits for its gate. Errors take
+  // no wire time, so a launch time that has passed retires also in a slot without a 10G word.
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       logic good;
+      logic judged;
       logic usable;
-      logic gated;
+      logic gated4;
+      logic gated0;
       logic too_long;
-      logic at_position;
       good = s4_ok[c] && !s4_no_sa[c];
       too_long = s4_qbv[c] && s4_too_long[c];
-      usable = good && !too_long && s4_slot;
-      gated = s4_qbv[c] && !s4_gate_fit[c];
-      at_position = s4_in4[c] || s4_in0[c];
+      judged = good && !too_long;
+      usable = judged && s4_slot;
+      gated4 = s4_qbv[c] && !s4_gate_fit4[c];
+      gated0 = s4_qbv[c] && !s4_gate_fit0[c];
       if (s4_launch[c]) begin
-        send4[c] = usable && !gated && s4_in4[c] && free4;
-        send0[c] = usable && !gated && s4_in0[c] && free0;
+        send4[c] = usable && !gated4 && s4_in4[c] && free4;
+        send0[c] = usable && !gated0 && s4_in0[c] && free0;
       end else begin
-        send4[c] = usable && !gated && cbs_allow[c] && free4 && s4_fit[c];
-        send0[c] = usable && !gated && cbs_allow[c] && !send4[c] && free0 && s4_fit[c];
+        send4[c] = usable && !gated4 && cbs_allow[c] && free4 && s4_fit[c];
+        send0[c] = usable && !gated0 && cbs_allow[c] && !send4[c] && free0 && s4_fit[c];
       end
-      gate_miss[c] = usable && s4_launch[c] && !s4_early[c] && at_position && gated;
-      late[c] = usable && s4_launch[c] &&
-          (s4_early[c] || (!gated && ((s4_in4[c] && !free4) || (s4_in0[c] && !free0))));
+      gate_miss[c] = usable && s4_launch[c] && !s4_early[c] &&
+          ((s4_in4[c] && gated4) || (s4_in0[c] && gated0));
+      late[c] = judged && s4_launch[c] && (s4_early[c] || (s4_slot &&
+          ((s4_in4[c] && !gated4 && !free4) || (s4_in0[c] && !gated0 && !free0))));
       drop[c] = live[c] && (!good || too_long || late[c] || gate_miss[c]);
       if (!s4_ok[c]) begin
         drop_status[c] = heads.head[c].frame.status;

@@ -5,15 +5,15 @@ module ul_txsched_gate
 #(
     parameter int unsigned DELTA_NS_W = 16,
     parameter int unsigned DELTA_W = DELTA_NS_W + FRAC_W,
-    parameter int unsigned LENGTH_NS_W = 16,
-    parameter int unsigned ENGINE_DELAY = ul_txsched_gcl_pkg::GCL_DELAY
+    parameter int unsigned LENGTH_NS_W = 16
 ) (
     input logic clk,
     input logic rst_n,
     input logic clear,
 
-    // Engine report for the time ahead of this cycle
+    // Engine report for the lead time, seven cycles old
     input logic [NUM_CLASSES-1:0] gate_open,
+    input logic [  FLAT_NS_W-1:0] open_ns   [NUM_CLASSES],
     input logic [  FLAT_NS_W-1:0] close_ns  [NUM_CLASSES],
     input logic [  FLAT_NS_W-1:0] window_max[NUM_CLASSES],
     input logic                   settling,
@@ -23,12 +23,16 @@ module ul_txsched_gate
     input logic [    FRAC_W-1:0] slot_frac,
     input logic [DELTA_NS_W+1:0] slot_ns_low,
 
-    // Frame end above the biased slot time, and the frame length in ns, in stage 3
+    // Frame end above the biased slot time, the frame length in ns, and the ends of the launch
+    // times of the two positions above the biased slot time, in stage 3
     input logic [    DELTA_W-1:0] threshold[NUM_CLASSES],
     input logic [LENGTH_NS_W-1:0] length_ns[NUM_CLASSES],
+    input logic [    DELTA_W-1:0] off_mid,
+    input logic [    DELTA_W-1:0] off_hi,
 
-    // Verdicts in stage 4
-    output logic [NUM_CLASSES-1:0] fit,
+    // Verdicts in stage 4 for the lane-4 and the lane-0 position
+    output logic [NUM_CLASSES-1:0] fit4,
+    output logic [NUM_CLASSES-1:0] fit0,
     output logic [NUM_CLASSES-1:0] too_long,
     output logic                   settle
 );
@@ -41,15 +45,10 @@ module ul_txsched_gate
   // Engine samples wait this many cycles so that they come from three cycles before the slot
   localparam int unsigned WAIT_STAGES = 3;
 
-  // The first slot that can use an opening comes at most the engine delay, three cycles of gate
-  // sample age, one increment of crossing and two cycles of 10G word gap after it, at +1000 ppm
-  localparam int unsigned OPEN_TO_SLOT_CYCLES = ENGINE_DELAY + 6;
-  localparam longint unsigned OPEN_TO_SLOT = longint'(OPEN_TO_SLOT_CYCLES) * INCR_BOUND;
-  localparam longint unsigned NS_ROUND = (64'd1 << FRAC_W) - 1;
-
-  // A frame is too long when its length plus this margin exceeds the longest window, 35 ns for
-  // an engine delay of 7 cycles
-  localparam int unsigned TOO_LONG_MARGIN_NS = int'((OPEN_TO_SLOT + NS_ROUND) >> FRAC_W) + 1;
+  // A frame is too long when its length in whole ns plus this margin exceeds the longest window.
+  // The first position after an opening starts its frame before the opening, so only the
+  // rounding of the span down to whole ns is left.
+  localparam int unsigned TOO_LONG_MARGIN_NS = 1;
   localparam int unsigned WINDOW_W = LENGTH_NS_W + 1;
 
   typedef struct packed {
@@ -57,13 +56,21 @@ module ul_txsched_gate
     logic               distant;
     logic               past;
     logic [CLOSE_W-1:0] close;
+    logic               early;
+    logic               late;
+    logic [CLOSE_W-1:0] opening;
   } sample_t;
 
-  // Stage a: split differences of the close and time ahead
+  // Stage a: split differences of the close and time ahead, and of time ahead and the opening
   logic    [NUM_CLASSES-1:0] open_a;
   logic    [       HALF_W:0] high_a         [NUM_CLASSES];
   logic    [       HALF_W:0] low_a          [NUM_CLASSES];
   logic    [    CLOSE_W-1:0] close_a        [NUM_CLASSES];
+  logic    [       HALF_W:0] open_high_a    [NUM_CLASSES];
+  logic    [       HALF_W:0] open_low_a     [NUM_CLASSES];
+  logic    [       HALF_W:0] late_high_a    [NUM_CLASSES];
+  logic    [       HALF_W:0] late_low_a     [NUM_CLASSES];
+  logic    [    CLOSE_W-1:0] opening_a      [NUM_CLASSES];
 
   // Stage b and the wait stages
   sample_t                   sample_b       [NUM_CLASSES];
@@ -76,10 +83,17 @@ module ul_txsched_gate
   sample_t                   sample_2       [NUM_CLASSES];
   logic    [     FRAC_W-1:0] frac_2;
   logic    [    CLOSE_W-1:0] ns_2           [NUM_CLASSES];
+  logic    [    CLOSE_W-1:0] open_ns_2      [NUM_CLASSES];
   logic    [NUM_CLASSES-1:0] ready_3;
   logic    [NUM_CLASSES-1:0] neg_3;
   logic    [NUM_CLASSES-1:0] big_3;
   logic    [    DELTA_W-1:0] delta_3        [NUM_CLASSES];
+  logic    [NUM_CLASSES-1:0] open_before_3;
+  logic    [NUM_CLASSES-1:0] open_after_3;
+  logic    [    DELTA_W-1:0] open_delta_3   [NUM_CLASSES];
+  logic    [NUM_CLASSES-1:0] close_fit_4;
+  logic    [NUM_CLASSES-1:0] open4_4;
+  logic    [NUM_CLASSES-1:0] open0_4;
 
   // Longest windows
   logic    [NUM_CLASSES-1:0] window_short;
@@ -102,8 +116,27 @@ module ul_txsched_gate
       high_a[c]  <= {1'b0, close_ns[c][FLAT_NS_W-1:HALF_W]} - {1'b0, ahead_ns[FLAT_NS_W-1:HALF_W]};
       low_a[c]   <= {1'b0, close_ns[c][HALF_W-1:0]} - {1'b0, ahead_ns[HALF_W-1:0]};
       close_a[c] <= close_ns[c][CLOSE_W-1:0];
+      open_high_a[c] <= {1'b0, ahead_ns[FLAT_NS_W-1:HALF_W]} -
+          {1'b0, open_ns[c][FLAT_NS_W-1:HALF_W]};
+      open_low_a[c] <= {1'b0, ahead_ns[HALF_W-1:0]} - {1'b0, open_ns[c][HALF_W-1:0]};
+      late_high_a[c] <= {1'b0, open_ns[c][FLAT_NS_W-1:HALF_W]} -
+          {1'b0, ahead_ns[FLAT_NS_W-1:HALF_W]};
+      late_low_a[c] <= {1'b0, open_ns[c][HALF_W-1:0]} - {1'b0, ahead_ns[HALF_W-1:0]};
+      opening_a[c] <= open_ns[c][CLOSE_W-1:0];
     end
   end
+
+  // A split difference of at least 2^DELTA_NS_W ns. An opening that far before time ahead lies
+  // before every position judged, and one that far after it lies after them.
+  function automatic logic far_apart(logic [HALF_W:0] high, logic [HALF_W:0] low);
+    logic borrow;
+    logic high_zero;
+    logic high_negative;
+    borrow = low[HALF_W];
+    high_zero = (high == '0 && !borrow) || (high == (HALF_W + 1)'(1) && borrow);
+    high_negative = high[HALF_W] || (high == '0 && borrow);
+    return !high_negative && (!high_zero || (low[HALF_W-1:DELTA_NS_W] != '0));
+  endfunction
 
   // Classify the close as past, near or distant from the sampled time ahead
   always_ff @(posedge clk) begin
@@ -122,6 +155,9 @@ module ul_txsched_gate
             (!high_zero || (low_a[c][HALF_W-1:DELTA_NS_W] != '0));
         sample_b[c].past <= high_negative || (high_zero && low_a[c][HALF_W-1:0] == '0);
         sample_b[c].close <= close_a[c];
+        sample_b[c].early <= far_apart(open_high_a[c], open_low_a[c]);
+        sample_b[c].late <= far_apart(late_high_a[c], late_low_a[c]);
+        sample_b[c].opening <= opening_a[c];
       end
     end
   end
@@ -164,6 +200,7 @@ module ul_txsched_gate
         sample_2[c] <= sample_1[c];
       end
       ns_2[c] <= sample_1[c].close - slot_ns_low - CLOSE_W'(borrow_1);
+      open_ns_2[c] <= sample_1[c].opening - slot_ns_low - CLOSE_W'(borrow_1);
     end
     frac_2 <= frac_1;
   end
@@ -184,6 +221,18 @@ module ul_txsched_gate
     end
   end
 
+  // Stage 3: place the opening against the biased slot time
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      logic negative;
+      negative = open_ns_2[c][CLOSE_W-1];
+      open_before_3[c] <= !sample_2[c].late && (sample_2[c].early || negative);
+      open_after_3[c] <= sample_2[c].late || (!sample_2[c].early && !negative &&
+          (open_ns_2[c][CLOSE_W-2:DELTA_NS_W] != '0));
+      open_delta_3[c] <= {open_ns_2[c][DELTA_NS_W-1:0], frac_2};
+    end
+  end
+
   // Keep the longest windows split for a short compare
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -192,19 +241,27 @@ module ul_txsched_gate
     end
   end
 
-  // Stage 4: verdicts
+  // Stage 4: verdicts. A position counts as at or after the opening when the opening lies
+  // before the end of the launch times it owns.
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      fit      <= '0;
-      too_long <= '0;
+      close_fit_4 <= '0;
+      open4_4     <= '0;
+      open0_4     <= '0;
+      too_long    <= '0;
     end else begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        fit[c] <= ready_3[c] && !neg_3[c] && (big_3[c] || delta_3[c] >= threshold[c]);
+        close_fit_4[c] <= ready_3[c] && !neg_3[c] && (big_3[c] || delta_3[c] >= threshold[c]);
+        open4_4[c] <= open_before_3[c] || (!open_after_3[c] && open_delta_3[c] < off_mid);
+        open0_4[c] <= open_before_3[c] || (!open_after_3[c] && open_delta_3[c] < off_hi);
         too_long[c] <= window_short[c] &&
             (window_low[c] < WINDOW_W'(length_ns[c]) + WINDOW_W'(TOO_LONG_MARGIN_NS));
       end
     end
   end
+
+  assign fit4 = close_fit_4 & open4_4;
+  assign fit0 = close_fit_4 & open0_4;
 
   // Hold Qbv decisions while any sample in flight was taken during settling
   always_ff @(posedge clk) begin

@@ -10,6 +10,7 @@ module ul_txsched_gcl
     input  flat_time_t                         ahead_flat,
     input  logic                               ahead_stepped,
     output logic             [NUM_CLASSES-1:0] gate_open,
+    output logic             [  FLAT_NS_W-1:0] open_ns      [NUM_CLASSES],
     output logic             [  FLAT_NS_W-1:0] close_ns     [NUM_CLASSES],
     output logic             [  FLAT_NS_W-1:0] window_max   [NUM_CLASSES],
     output logic                               settling
@@ -25,16 +26,6 @@ module ul_txsched_gcl
     EXEC_LOAD
   } exec_state_e;
 
-  typedef enum logic [2:0] {
-    CHANGE_IDLE,
-    CHANGE_BUILD,
-    CHANGE_BASE,
-    CHANGE_WAIT,
-    CHANGE_SEARCH,
-    CHANGE_CHECK,
-    CHANGE_SET
-  } change_state_e;
-
   typedef enum logic [1:0] {
     SYNC_IDLE,
     SYNC_START,
@@ -42,8 +33,9 @@ module ul_txsched_gcl
     SYNC_SEARCH
   } sync_state_e;
 
-  // Time ahead, registered
-  logic          [  FLAT_NS_W-1:0]                ahead;
+  // Lead time and time ahead, registered
+  logic          [  FLAT_NS_W-1:0]                lead;
+  logic          [  FLAT_NS_W-1:0]                ahead_true;
   logic          [  FLAT_NS_W-1:0]                ahead_guard;
   logic          [  FLAT_NS_W-1:0]                ahead_lead;
   logic          [  FLAT_NS_W-1:0]                ahead_sync;
@@ -66,21 +58,17 @@ module ul_txsched_gcl
   logic          [      LEN_W-1:0]                pend_len;
   logic          [  FLAT_NS_W-1:0]                pend_base_flat;
   logic          [      LEN_W-1:0]                pend_exec_len;
-  logic          [NUM_CLASSES-1:0][   OPEN_W-1:0] pend_first;
   logic          [NUM_CLASSES-1:0][   OPEN_W-1:0] pend_window;
 
   // List change
-  change_state_e                                  change_state;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                                           queued;
-  logic                                           locked;
-  logic                                           reached;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                           passed;
-  logic          [  FLAT_NS_W-1:0]                lock_at;
   logic          [  FLAT_NS_W-1:0]                ext_lead;
-  logic          [  FLAT_NS_W-1:0]                change_lead;
   logic          [            1:0]                change_id;
   logic          [  FLAT_NS_W-1:0]                ref_time;
-  logic          [  FLAT_NS_W-1:0]                candidate;
   logic          [  FLAT_NS_W-1:0]                change_time;
   logic          [NUM_CLASSES-1:0][FLAT_NS_W-1:0] new_close;
   logic                                           known;
@@ -88,8 +76,8 @@ module ul_txsched_gcl
   change_e                                        change_view;
   logic                                           cancel;
   logic                                           withdraw;
-  logic                                           commit_now;
-  logic                                           start_queued;
+  logic                                           change_wait;
+  logic                                           pending;
 
   // Cycle timer and list execute
   exec_state_e                                    exec_state;
@@ -102,6 +90,8 @@ module ul_txsched_gcl
   logic                                           last;
   logic          [NUM_CLASSES-1:0]                cur_gates;
   logic          [NUM_CLASSES-1:0][   OPEN_W-1:0] cur_open;
+  logic          [NUM_CLASSES-1:0][FLAT_NS_W-1:0] cur_opening;
+  logic                                           run_joins;
   logic                                           wrap_due;
   logic                                           advance_due;
   logic                                           do_cut;
@@ -151,32 +141,24 @@ module ul_txsched_gcl
   logic                                           oper_rd_inside;
 
   // Gates while no list runs
-  logic          [NUM_CLASSES-1:0]                admin_seen;
-  logic          [NUM_CLASSES-1:0]                admin_force;
   logic          [NUM_CLASSES-1:0]                admin_force_q;
   logic          [NUM_CLASSES-1:0]                admin_closing_q;
-  logic          [NUM_CLASSES-1:0]                admin_cleared;
   logic          [  FLAT_NS_W-1:0]                admin_due;
+  logic          [NUM_CLASSES-1:0][FLAT_NS_W-1:0] admin_open;
+  logic                                           admin_stepped;
 
   // Longest windows while a change is pending
   logic                                           pend_window_valid;
   logic                                           pend_building;
 
   // Commit build
-  logic                                           build_start;
-  logic                                           build_abort;
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                           build_busy;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                           build_done;
   logic                                           build_wr_en;
   logic          [GCL_INDEX_W-1:0]                build_wr_addr;
   gcl_entry_t                                     build_wr_data;
-  logic          [  FLAT_NS_W-1:0]                build_base_flat;
-  logic          [      LEN_W-1:0]                build_exec_len;
-  logic          [NUM_CLASSES-1:0][   OPEN_W-1:0] build_first;
-  logic          [NUM_CLASSES-1:0][   OPEN_W-1:0] build_window;
 
   // Boundary search, shared by the list change and the re-derivation
   logic                                           search_start;
@@ -192,213 +174,74 @@ module ul_txsched_gcl
   logic                                           sync_go;
   logic                                           change_go;
 
-  // Register time ahead and the margins taken from it
+  // Register the lead time, time ahead and the margins taken from them
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ahead       <= '0;
+      lead        <= '0;
+      ahead_true  <= '0;
       ahead_guard <= '0;
       ahead_lead  <= '0;
       ahead_sync  <= '0;
       stepped     <= 1'b0;
     end else begin
-      ahead       <= ahead_flat.ns;
-      ahead_guard <= ahead_flat.ns + CHANGE_GUARD_NS;
+      lead        <= ahead_flat.ns + LEAD_NS;
+      ahead_true  <= ahead_flat.ns;
+      ahead_guard <= ahead_flat.ns + (LEAD_NS + CHANGE_GUARD_NS);
       ahead_lead  <= ahead_flat.ns + COMMIT_LEAD_NS;
-      ahead_sync  <= ahead_flat.ns + SYNC_LEAD_NS;
+      ahead_sync  <= ahead_flat.ns + (LEAD_NS + SYNC_LEAD_NS);
       stepped     <= ahead_stepped;
     end
   end
 
-  // List config: commit, change time, cancel
-
-  logic passed_q;
-
-  // Once time ahead reaches the lock time of a known change, admin writes no longer cancel it and
-  // commits wait. Frames released before the lock end before the old list could differ from it.
-  assign known   = (change_state == CHANGE_SET);
-  assign reached = known && (ahead >= change_time);
-  assign passed  = known && (reached || passed_q);
-  assign locked  = passed || (known && (ahead >= lock_at));
-  assign unknown = queued || ((change_state != CHANGE_IDLE) && !known);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || swap) begin
-      passed_q <= 1'b0;
-    end else if (reached) begin
-      passed_q <= 1'b1;
-    end
-  end
-
-  // A commit that meets a locked change waits for the swap
-  assign commit_now   = cfg.gcl_commit && !locked;
-  assign start_queued = queued && !known;
-  assign cancel       = cfg.gcl_admin_write && (locked ? queued : (unknown || known));
-
-  assign build_start  = commit_now || start_queued;
-
-  // A known change that is replaced or cancelled no longer ends the cycle in progress
-  assign withdraw     = known && (commit_now || (cancel && !locked));
-  assign build_abort  = cancel && !locked;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      change_state <= CHANGE_IDLE;
-      queued       <= 1'b0;
-      change_id    <= '0;
-      ref_time     <= '0;
-      candidate    <= '0;
-      change_time  <= '0;
-      pend_base    <= '0;
-      pend_cycle   <= '0;
-      pend_ext     <= '0;
-      pend_len     <= '0;
-    end else begin
-      // Take the reference time with each commit. Only a change that is withdrawn makes the
-      // snapshots in the close pipeline stale, so only that moves the change number.
-      // A commit that waits for a locked change takes its reference from the change time
-      if (cfg.gcl_commit) begin
-        if (locked && (ahead_flat.ns < change_time)) begin
-          ref_time <= change_lead;
-        end else begin
-          ref_time <= ahead_flat.ns + COMMIT_LEAD_NS;
-        end
-        if (commit_now && (unknown || known)) begin
-          change_id <= change_id + 1'b1;
-        end
-      end
-      if (cfg.gcl_commit && locked) begin
-        queued <= 1'b1;
-      end
-
-      if (cancel && locked) begin
-        queued <= 1'b0;
-      end else if (cancel) begin
-        change_state <= CHANGE_IDLE;
-        queued       <= 1'b0;
-        change_id    <= change_id + 1'b1;
-      end else if (build_start) begin
-        change_state <= CHANGE_BUILD;
-        queued       <= 1'b0;
-        pend_base    <= cfg.gcl_admin_base;
-        pend_cycle   <= CYCLE_NS_W'(cfg.gcl_admin_cycle_ns);
-        pend_ext     <= cfg.gcl_admin_ext_ns;
-        pend_len     <= cfg.gcl_admin_len;
-      end else if (swap) begin
-        change_state <= CHANGE_IDLE;
-      end else begin
-        unique case (change_state)
-          CHANGE_BUILD: begin
-            if (build_done) begin
-              change_state <= CHANGE_BASE;
-            end
-          end
-
-          // A base time at or after the reference time is the change time itself
-          CHANGE_BASE: begin
-            if (pend_base_flat >= ref_time) begin
-              candidate    <= pend_base_flat;
-              change_state <= CHANGE_CHECK;
-            end else begin
-              change_state <= CHANGE_WAIT;
-            end
-          end
-
-          CHANGE_WAIT: begin
-            if (change_go) begin
-              change_state <= CHANGE_SEARCH;
-            end
-          end
-
-          CHANGE_SEARCH: begin
-            if (search_done && !search_for_sync) begin
-              candidate    <= search_ceil;
-              change_state <= CHANGE_CHECK;
-            end
-          end
-
-          // Search again from a later reference when time ahead has caught up
-          CHANGE_CHECK: begin
-            if (candidate >= ahead_guard) begin
-              change_time  <= candidate;
-              change_state <= CHANGE_SET;
-            end else begin
-              ref_time     <= ahead_lead;
-              change_state <= CHANGE_WAIT;
-            end
-          end
-
-          default: ;
-        endcase
-
-        // A step restarts a search and moves its reference time
-        if (stepped && !known && (change_state != CHANGE_IDLE)) begin
-          ref_time <= ahead_lead;
-          if (change_state == CHANGE_SEARCH || change_state == CHANGE_CHECK) begin
-            change_state <= CHANGE_WAIT;
-          end
-        end
-      end
-    end
-  end
-
-  // Keep the build results with the pending list
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pend_base_flat <= '0;
-      pend_exec_len  <= '0;
-      pend_first     <= '0;
-      pend_window    <= '0;
-    end else if (build_done) begin
-      pend_base_flat <= build_base_flat;
-      pend_exec_len  <= build_exec_len;
-      pend_first     <= build_first;
-      pend_window    <= build_window;
-    end
-  end
-
-  // Close times of the new list, lock time and the reference for a waiting commit
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      new_close   <= '0;
-      lock_at     <= '0;
-      change_lead <= '0;
-    end else if ((change_state == CHANGE_CHECK) && (candidate >= ahead_guard)) begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        new_close[c] <= add_open(candidate, pend_first[c]);
-      end
-      lock_at     <= (candidate > ext_lead) ? (candidate - ext_lead) : '0;
-      change_lead <= candidate + COMMIT_LEAD_NS;
-    end
-  end
-
-  ul_txsched_gcl_build u_build (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .start      (build_start),
-      .abort      (build_abort),
-      .base       (cfg.gcl_admin_base),
-      .cycle_ns   (CYCLE_NS_W'(cfg.gcl_admin_cycle_ns)),
-      .len        (cfg.gcl_admin_len),
-      .rd_index   (cfg.gcl_rd_index),
-      .rd_gates   (cfg.gcl_rd_gates),
-      .rd_interval(cfg.gcl_rd_interval),
-      .wr_en      (build_wr_en),
-      .wr_addr    (build_wr_addr),
-      .wr_data    (build_wr_data),
-      .busy       (build_busy),
-      .done       (build_done),
-      .base_flat  (build_base_flat),
-      .exec_len   (build_exec_len),
-      .first_close(build_first),
-      .window_max (build_window)
+  // List config: commit, change time, lock and cancel
+  ul_txsched_gcl_change u_change (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg              (cfg),
+      .ahead_ns         (ahead_flat.ns),
+      .ahead_q          (ahead_true),
+      .lead             (lead),
+      .lead_guard       (ahead_guard),
+      .commit_ref       (ahead_lead),
+      .stepped          (stepped),
+      .swap             (swap),
+      .ext_lead         (ext_lead),
+      .change_wait      (change_wait),
+      .change_go        (change_go),
+      .search_done      (search_done),
+      .search_for_sync  (search_for_sync),
+      .search_ceil      (search_ceil),
+      .known            (known),
+      .unknown          (unknown),
+      .queued           (queued),
+      .passed           (passed),
+      .cancel           (cancel),
+      .withdraw         (withdraw),
+      .change_id        (change_id),
+      .ref_time         (ref_time),
+      .change_time      (change_time),
+      .new_close        (new_close),
+      .pending          (pending),
+      .pend_base        (pend_base),
+      .pend_cycle       (pend_cycle),
+      .pend_ext         (pend_ext),
+      .pend_len         (pend_len),
+      .pend_base_flat   (pend_base_flat),
+      .pend_exec_len    (pend_exec_len),
+      .pend_window      (pend_window),
+      .pend_building    (pend_building),
+      .pend_window_valid(pend_window_valid),
+      .build_busy       (build_busy),
+      .build_wr_en      (build_wr_en),
+      .build_wr_addr    (build_wr_addr),
+      .build_wr_data    (build_wr_data)
   );
 
   // Boundary search
 
   // A re-derivation goes first, a change search waits for the unit
   assign sync_go = !search_busy && !stepped && (sync_state == SYNC_WAIT);
-  assign change_go    = !search_busy && !stepped && (sync_state == SYNC_IDLE)
-                        && (change_state == CHANGE_WAIT);
+  assign change_go    = !search_busy && !stepped && (sync_state == SYNC_IDLE) && change_wait;
   assign search_start = sync_go || change_go;
   assign search_at = sync_go ? ahead_sync : ref_time;
   assign search_base = sync_go ? oper_base_flat : pend_base_flat;
@@ -460,7 +303,7 @@ module ul_txsched_gcl
 
   // Make a reached change before the position is derived again
   assign swap_now = (sync_state == SYNC_START) && !stepped && known
-                    && (passed || (ahead >= change_time));
+                    && (passed || (lead >= change_time));
   assign jump = (sync_state == SYNC_SEARCH) && search_done && search_for_sync && !stepped;
 
   // Hold the gates closed from the step until the pipeline shows the new position
@@ -474,7 +317,7 @@ module ul_txsched_gcl
     end
   end
 
-  // Keep settling after the restart until the engine has caught up with time ahead, or for
+  // Keep settling after the restart until the engine has caught up with the lead time, or for
   // at most CATCH_UP_CYCLES, after which the outputs are late but still safe
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -521,8 +364,8 @@ module ul_txsched_gcl
 
   // Cycle timer and list execute
 
-  assign wrap_due    = (running || final_cycle) && (ahead >= cycle_end);
-  assign advance_due = running && !last && (ahead >= entry_end);
+  assign wrap_due    = (running || final_cycle) && (lead >= cycle_end);
+  assign advance_due = running && !last && (lead >= entry_end);
 
   always_comb begin
     do_cut     = 1'b0;
@@ -540,7 +383,7 @@ module ul_txsched_gcl
 
   assign swap_at_wrap = do_wrap && final_cycle;
   assign swap         = swap_at_wrap || swap_now;
-  assign lagging      = (ahead >= next_end);
+  assign lagging      = (lead >= next_end);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -555,6 +398,8 @@ module ul_txsched_gcl
       last        <= 1'b0;
       cur_gates   <= '0;
       cur_open    <= '0;
+      cur_opening <= '0;
+      run_joins   <= 1'b0;
     end else begin
       unique case (exec_state)
         EXEC_ARM: begin
@@ -562,7 +407,9 @@ module ul_txsched_gcl
             cycle_end   <= change_time;
             final_cycle <= 1'b1;
           end
+          // A wrap that leaves entries of the cycle unloaded breaks every run of open entries
           if (do_wrap) begin
+            run_joins   <= last || (entry_end >= cycle_end);
             cycle_start <= cycle_end;
             cycle_end   <= next_end;
             nominal_end <= next_nominal_q;
@@ -571,6 +418,7 @@ module ul_txsched_gcl
             running     <= 1'b1;
             exec_state  <= EXEC_LOAD;
           end else if (do_advance) begin
+            run_joins  <= 1'b1;
             index      <= index + 1'b1;
             exec_state <= EXEC_LOAD;
           end else if (jump) begin
@@ -589,6 +437,13 @@ module ul_txsched_gcl
         end
 
         EXEC_LOAD: begin
+          // A window opens where its run of open entries starts, also across a cycle start or a
+          // list change, because the previous entry's gates are still held here
+          for (int c = 0; c < NUM_CLASSES; c++) begin
+            if (loaded.gates[c] && !(cur_gates[c] && run_joins)) begin
+              cur_opening[c] <= (index == '0) ? cycle_start : entry_end;
+            end
+          end
           cur_gates  <= loaded.gates;
           cur_open   <= loaded.open_after;
           entry_end  <= cycle_start + FLAT_NS_W'(loaded.end_offset);
@@ -740,33 +595,21 @@ module ul_txsched_gcl
   assign cfg.gcl_oper_rd_gates    = oper_rd_inside ? bank_data[oper_rd_bank].gates : '0;
   assign cfg.gcl_oper_rd_interval = oper_rd_inside ? bank_data[oper_rd_bank].interval : '0;
 
-  // No-list gates: a write that clears a gate open in force closes it only once time ahead
-  // reaches ADMIN_CLOSE_NS past the write, because frames may already be released under it
-  assign admin_cleared = admin_force & admin_seen & ~cfg.gcl_admin_gates;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      admin_seen      <= '0;
-      admin_force     <= '0;
-      admin_force_q   <= '0;
-      admin_closing_q <= '0;
-      admin_due       <= '0;
-    end else begin
-      admin_seen <= cfg.gcl_admin_gates;
-      if (admin_cleared != '0) begin
-        admin_due   <= ahead_flat.ns + ADMIN_CLOSE_NS;
-        admin_force <= admin_force | cfg.gcl_admin_gates;
-      end else if (ahead >= admin_due) begin
-        admin_force <= cfg.gcl_admin_gates;
-      end else begin
-        admin_force <= admin_force | cfg.gcl_admin_gates;
-      end
-
-      // Delay by one cycle to line up with an entry load
-      admin_force_q   <= admin_force;
-      admin_closing_q <= admin_force & ~cfg.gcl_admin_gates;
-    end
-  end
+  // Gates while no list runs
+  ul_txsched_gcl_nolist u_nolist (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .gates        (cfg.gcl_admin_gates),
+      .ahead_ns     (ahead_flat.ns),
+      .lead         (lead),
+      .ahead_stepped(ahead_stepped),
+      .stepped      (stepped),
+      .force_gates  (admin_force_q),
+      .closing      (admin_closing_q),
+      .due          (admin_due),
+      .opening      (admin_open),
+      .step_recent  (admin_stepped)
+  );
 
   // Gate outputs
 
@@ -790,6 +633,9 @@ module ul_txsched_gcl
       .admin_due      (admin_due),
       .gates          (cur_gates),
       .open_after     (cur_open),
+      .opening        (cur_opening),
+      .admin_opening  (admin_open),
+      .admin_stepped  (admin_stepped),
       .last           (last),
       .final_cycle    (final_cycle),
       .entry_end      (entry_end),
@@ -805,13 +651,12 @@ module ul_txsched_gcl
       .new_close      (new_close),
       .block          (ahead_stepped || stepped || settling || (blank != '0)),
       .gate_open      (gate_open),
+      .open_ns        (open_ns),
       .close_ns       (close_ns)
   );
 
   // While a change is pending report the larger of both longest windows, and no limit while the
   // pending list is still being built, so that no frame that fits the new list is refused
-  assign pend_building     = queued || (change_state == CHANGE_BUILD);
-  assign pend_window_valid = (change_state != CHANGE_IDLE) && (change_state != CHANGE_BUILD);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -834,7 +679,7 @@ module ul_txsched_gcl
 
   // Status and readback
 
-  assign cfg.gcl_pending       = unknown || (known && !passed);
+  assign cfg.gcl_pending       = pending;
   assign cfg.gcl_running       = running;
   assign cfg.gcl_cancelled     = 1'b0;
   assign cfg.gcl_error         = 1'b0;

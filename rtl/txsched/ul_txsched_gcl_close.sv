@@ -13,6 +13,9 @@ module ul_txsched_gcl_close
     input  logic    [  FLAT_NS_W-1:0]                admin_due,
     input  logic    [NUM_CLASSES-1:0]                gates,
     input  logic    [NUM_CLASSES-1:0][   OPEN_W-1:0] open_after,
+    input  logic    [NUM_CLASSES-1:0][FLAT_NS_W-1:0] opening,
+    input  logic    [NUM_CLASSES-1:0][FLAT_NS_W-1:0] admin_opening,
+    input  logic                                     admin_stepped,
     input  logic                                     last,
     input  logic                                     final_cycle,
     input  logic    [  FLAT_NS_W-1:0]                entry_end,
@@ -28,6 +31,7 @@ module ul_txsched_gcl_close
     input  logic    [NUM_CLASSES-1:0][FLAT_NS_W-1:0] new_close,
     input  logic                                     block,
     output logic    [NUM_CLASSES-1:0]                gate_open,
+    output logic    [  FLAT_NS_W-1:0]                open_ns        [NUM_CLASSES],
     output logic    [  FLAT_NS_W-1:0]                close_ns       [NUM_CLASSES]
 );
 
@@ -37,6 +41,7 @@ module ul_txsched_gcl_close
   logic    [  FLAT_NS_W-1:0]                s1_boundary;
   logic    [NUM_CLASSES-1:0]                s1_gates;
   logic    [NUM_CLASSES-1:0][   OPEN_W-1:0] s1_open;
+  logic    [NUM_CLASSES-1:0][FLAT_NS_W-1:0] s1_opening;
   change_e                                  s1_state;
   logic    [            1:0]                s1_id;
 
@@ -44,6 +49,7 @@ module ul_txsched_gcl_close
   logic    [NUM_CLASSES-1:0][FLAT_NS_W-1:0] s2_close;
   logic    [  FLAT_NS_W-1:0]                s2_boundary;
   logic    [NUM_CLASSES-1:0]                s2_gates;
+  logic    [NUM_CLASSES-1:0][FLAT_NS_W-1:0] s2_opening;
   change_e                                  s2_state;
   logic    [            1:0]                s2_id;
 
@@ -51,6 +57,10 @@ module ul_txsched_gcl_close
   logic    [NUM_CLASSES-1:0][FLAT_NS_W-1:0] s3_close;
   logic    [NUM_CLASSES-1:0]                s3_reaches;
   logic    [NUM_CLASSES-1:0]                s3_gates;
+  logic    [NUM_CLASSES-1:0][FLAT_NS_W-1:0] s3_opening;
+  logic                                     s1_running;
+  logic                                     s2_running;
+  logic                                     s3_running;
   change_e                                  s3_state;
   logic    [            1:0]                s3_id;
 
@@ -66,6 +76,8 @@ module ul_txsched_gcl_close
       s1_boundary <= '0;
       s1_gates    <= '0;
       s1_open     <= '0;
+      s1_opening  <= '0;
+      s1_running  <= 1'b0;
       s1_state    <= CHANGE_NONE;
       s1_id       <= '0;
     end else if (sample) begin
@@ -85,6 +97,8 @@ module ul_txsched_gcl_close
       end
 
       s1_gates <= running ? gates : admin_gates;
+      s1_opening <= running ? opening : admin_opening;
+      s1_running <= running;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         if (running) begin
           s1_open[c] <= open_after[c];
@@ -102,6 +116,8 @@ module ul_txsched_gcl_close
       s2_close    <= '0;
       s2_boundary <= '0;
       s2_gates    <= '0;
+      s2_opening  <= '0;
+      s2_running  <= 1'b0;
       s2_state    <= CHANGE_NONE;
       s2_id       <= '0;
     end else begin
@@ -110,6 +126,8 @@ module ul_txsched_gcl_close
       end
       s2_boundary <= s1_boundary;
       s2_gates    <= s1_gates;
+      s2_opening  <= s1_opening;
+      s2_running  <= s1_running;
       s2_state    <= s1_state;
       s2_id       <= s1_id;
     end
@@ -120,6 +138,8 @@ module ul_txsched_gcl_close
       s3_close   <= '0;
       s3_reaches <= '0;
       s3_gates   <= '0;
+      s3_opening <= '0;
+      s3_running <= 1'b0;
       s3_state   <= CHANGE_NONE;
       s3_id      <= '0;
     end else begin
@@ -128,6 +148,8 @@ module ul_txsched_gcl_close
       end
       s3_close <= s2_close;
       s3_gates <= s2_gates;
+      s3_opening <= s2_opening;
+      s3_running <= s2_running;
       s3_state <= s2_state;
       s3_id    <= s2_id;
     end
@@ -149,11 +171,14 @@ module ul_txsched_gcl_close
     if (!rst_n) begin
       open_q <= '0;
       for (int c = 0; c < NUM_CLASSES; c++) begin
+        open_ns[c]  <= '0;
         close_ns[c] <= '0;
       end
     end else begin
       open_q <= s3_gates;
       for (int c = 0; c < NUM_CLASSES; c++) begin
+        // No-list openings in flight belong to the time before a step
+        open_ns[c] <= (admin_stepped && !s3_running) ? '0 : s3_opening[c];
         if (capped && (cap_time < judged[c])) begin
           close_ns[c] <= cap_time;
         end else begin

@@ -26,14 +26,21 @@ package ul_txsched_gcl_pkg;
 
   localparam logic [FLAT_NS_W-1:0] NEVER_NS = '1;
 
-  // Cycles by which the gate outputs follow time ahead. The scheduler's release margins and the
-  // engine checker use it, the engine itself does not.
-  /* verilator lint_off UNUSEDPARAM */
+  // Cycles by which the gate outputs follow the lead time
   localparam int unsigned GCL_DELAY = 7;
-  /* verilator lint_on UNUSEDPARAM */
 
-  // A change locks this far ahead of its time, past the old list's extension
-  localparam logic [FLAT_NS_W-1:0] CHANGE_LOCK_NS = FLAT_NS_W'(4096);
+  // The engine runs this far ahead of time ahead, so that its report is current when a slot is
+  // judged three cycles later, up to the far edge of the launch times of a 10G lane-0 position,
+  // also when it takes a cycle start up to four cycles late
+  localparam int unsigned LATE_START_CYCLES = 4;
+  localparam int unsigned GATE_REPORT_CYCLES = GCL_DELAY + 3 + LATE_START_CYCLES;
+  localparam longint unsigned LEAD_SPAN = (2 * GATE_REPORT_CYCLES + 3) * INCR_BOUND / 2
+      + 5 * ((5 * INCR_BOUND) >> 4);
+  localparam int unsigned LEAD_VALUE_NS = int'((LEAD_SPAN + (64'd1 << FRAC_W) - 1) >> FRAC_W);
+  localparam logic [FLAT_NS_W-1:0] LEAD_NS = FLAT_NS_W'(LEAD_VALUE_NS);
+
+  // A change locks 4,096 ns of time ahead before its time, past the old list's extension
+  localparam logic [FLAT_NS_W-1:0] CHANGE_LOCK_NS = FLAT_NS_W'(4096) - LEAD_NS;
 
   // A no-list gate write that closes a class takes effect this far ahead
   localparam logic [FLAT_NS_W-1:0] ADMIN_CLOSE_NS = FLAT_NS_W'(4096);

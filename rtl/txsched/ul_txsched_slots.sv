@@ -97,6 +97,8 @@ module ul_txsched_slots
   logic       [    SUM_W-1:0] held_edge;
   logic       [    SUM_W-1:0] held_span;
   logic                       held_valid;
+  logic       [    SUM_W-1:0] edge_left;
+  logic       [    SUM_W-1:0] step_next;
   logic       [  DELTA_W-1:0] lo_predicted;
 
   // Phase of the word that will carry the SFD of this slot
@@ -209,6 +211,9 @@ module ul_txsched_slots
     span_used      = next_steady ? span_measured : span_predicted;
   end
 
+  // Time to the next cycle's sample, the increment across a step
+  assign step_next = stage_c.steady ? SUM_W'(stage_c.step) : SUM_W'(stage_d.incr);
+
   // Lower bound predicted from the increment, for the first slot after reset
   always_comb begin
     logic [INCR_W+1:0] incr3;
@@ -227,6 +232,7 @@ module ul_txsched_slots
       held_valid <= 1'b0;
       held_edge  <= '0;
       held_span  <= '0;
+      edge_left  <= '0;
       off_lo     <= '0;
       off_mid    <= '0;
       off_hi     <= '0;
@@ -234,12 +240,22 @@ module ul_txsched_slots
       slot_valid <= stage_d.valid;
       off_mid    <= stage_d.bt5 + BIAS;
       off_hi     <= DELTA_W'(edge_used) + BIAS;
-      off_lo     <= (held_valid ? DELTA_W'(held_edge - held_span) : lo_predicted) + BIAS;
+      if (!held_valid) begin
+        off_lo <= lo_predicted + BIAS;
+      end else if (stage_d.valid) begin
+        off_lo <= DELTA_W'(held_edge - held_span) + BIAS;
+      end else begin
+        off_lo <= DELTA_W'(edge_left) + BIAS;
+      end
       if (stage_d.valid) begin
         held_valid <= 1'b1;
         held_edge  <= edge_used;
         held_span  <= span_used;
       end
+
+      // Follow the last edge into the 10G cycles without a word, where launch times before it
+      // have passed
+      edge_left <= (stage_d.valid ? edge_used : edge_left) - step_next;
     end
   end
 

@@ -1,4 +1,5 @@
-# No frame byte crosses a gate close, against any engine that keeps its promise.
+# No frame byte from the end of its position's launch times crosses a gate, against any engine
+# that keeps its promise.
 # k-induction at depth 14 covers the 11 cycles from an engine report to the verdict.
 
 [options]

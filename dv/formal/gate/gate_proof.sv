@@ -6,6 +6,7 @@ module gate_proof
     input logic                   clk,
     input logic [     INCR_W-1:0] step,
     input logic [NUM_CLASSES-1:0] gate_open,
+    input logic [  FLAT_NS_W-1:0] open_ns   [NUM_CLASSES],
     input logic [  FLAT_NS_W-1:0] close_ns  [NUM_CLASSES],
     input logic [  FLAT_NS_W-1:0] window_max[NUM_CLASSES],
     input logic                   settling,
@@ -38,7 +39,10 @@ module gate_proof
   flat_time_t                   ahead_history  [       AGES];
   logic       [       AGES-1:0] open_history;
   logic       [  FLAT_NS_W-1:0] close_history  [       AGES];
+  logic       [  FLAT_NS_W-1:0] opening_history[       AGES];
   logic       [    DELTA_W-1:0] threshold_last;
+  logic       [    DELTA_W-1:0] off_mid_last;
+  logic       [    DELTA_W-1:0] off_hi_last;
   logic       [     FRAC_W-1:0] slot_frac;
   logic       [FLAT_NS_W/2-1:0] slot_ns_low;
   logic       [FLAT_NS_W/2-1:0] slot_ns_high;
@@ -47,15 +51,20 @@ module gate_proof
   logic       [    DELTA_W-1:0] off_lo;
   logic       [    DELTA_W-1:0] off_mid;
   logic       [    DELTA_W-1:0] off_hi;
-  logic       [NUM_CLASSES-1:0] fit;
+  logic       [NUM_CLASSES-1:0] fit4;
+  logic       [NUM_CLASSES-1:0] fit0;
   logic       [NUM_CLASSES-1:0] too_long;
   logic                         settle;
   logic       [   LENGTH_W-1:0] length_ns      [NUM_CLASSES];
   logic       [     WIDE_W-1:0] frame_end;
   logic       [     WIDE_W-1:0] gate_close;
-  logic       [     WIDE_W-1:0] sample_time;
+  logic       [     WIDE_W-1:0] gate_opening;
+  logic       [     WIDE_W-1:0] slot_time;
+  logic       [     WIDE_W-1:0] end4;
+  logic       [     WIDE_W-1:0] end0;
   logic       [     WIDE_W-1:0] closed_time;
-  logic                         expected_fit;
+  logic                         expected_fit4;
+  logic                         expected_fit0;
 
   // Reset in the first cycle only
   always_ff @(posedge clk) begin
@@ -84,8 +93,8 @@ module gate_proof
       length_ns[c] = LENGTH_W'(threshold[c][DELTA_W-1:FRAC_W]);
     end
 
-    // The engine never promises an open gate across the closed nanosecond
-    assume (!(gate_open[watched] && {1'b0, ahead.ns, ahead.frac} <= {1'b0, closed_ns, 32'h0} &&
+    // The engine never reports a window across the closed nanosecond
+    assume (!(gate_open[watched] && open_ns[watched] <= closed_ns &&
               closed_ns < close_ns[watched]));
   end
 
@@ -118,6 +127,7 @@ module gate_proof
       .rst_n      (rst_n),
       .clear      (1'b0),
       .gate_open  (gate_open),
+      .open_ns    (open_ns),
       .close_ns   (close_ns),
       .window_max (window_max),
       .settling   (settling),
@@ -126,7 +136,10 @@ module gate_proof
       .slot_ns_low(slot_ns_low[DELTA_NS_W+1:0]),
       .threshold  (threshold),
       .length_ns  (length_ns),
-      .fit        (fit),
+      .off_mid    (off_mid),
+      .off_hi     (off_hi),
+      .fit4       (fit4),
+      .fit0       (fit0),
       .too_long   (too_long),
       .settle     (settle)
   );
@@ -136,31 +149,48 @@ module gate_proof
     ahead_history[0] <= ahead;
     open_history[0]  <= gate_open[watched];
     close_history[0] <= close_ns[watched];
+    opening_history[0] <= open_ns[watched];
     threshold_last   <= threshold[watched];
+    off_mid_last     <= off_mid;
+    off_hi_last      <= off_hi;
     for (int a = 1; a < AGES; a++) begin
       ahead_history[a] <= ahead_history[a-1];
       open_history[a]  <= open_history[a-1];
       close_history[a] <= close_history[a-1];
+      opening_history[a] <= opening_history[a-1];
     end
   end
 
-  // Frame end from the slot time, and the close reported three cycles earlier
+  // Frame end and the ends of the launch times of both positions from the slot time, and the
+  // window reported three cycles earlier
   always_comb begin
-    frame_end = {1'b0, ahead_history[SLOT_AGE-1].ns, ahead_history[SLOT_AGE-1].frac} +
-        WIDE_W'(threshold_last) - WIDE_W'(BIAS);
+    slot_time = {1'b0, ahead_history[SLOT_AGE-1].ns, ahead_history[SLOT_AGE-1].frac} -
+        WIDE_W'(BIAS);
+    frame_end = slot_time + WIDE_W'(threshold_last);
+    end4 = slot_time + WIDE_W'(off_mid_last);
+    end0 = slot_time + WIDE_W'(off_hi_last);
     gate_close = {1'b0, close_history[GATE_AGE-1], 32'h0};
-    sample_time = {1'b0, ahead_history[GATE_AGE-1].ns, ahead_history[GATE_AGE-1].frac};
+    gate_opening = {1'b0, opening_history[GATE_AGE-1], 32'h0};
     closed_time = {1'b0, closed_ns, 32'h0};
-    expected_fit = open_history[GATE_AGE-1] && frame_end <= gate_close;
+    expected_fit4 = open_history[GATE_AGE-1] && gate_opening < end4 && frame_end <= gate_close;
+    expected_fit0 = open_history[GATE_AGE-1] && gate_opening < end0 && frame_end <= gate_close;
   end
 
-  // The verdict is exactly the rule of the specification
-  a_fit_rule :
-  assert property (@(posedge clk) age < 4'd10 || fit[watched] == expected_fit);
+  // The verdicts are exactly the rule of the specification
+  a_fit4_rule :
+  assert property (@(posedge clk) age < 4'd10 || fit4[watched] == expected_fit4);
 
-  // No byte from the sampled time to the frame end meets the closed nanosecond
-  a_no_byte_closed :
-  assert property (@(posedge clk)
-      age < 4'd10 || !(fit[watched] && sample_time <= closed_time && closed_time < frame_end));
+  a_fit0_rule :
+  assert property (@(posedge clk) age < 4'd10 || fit0[watched] == expected_fit0);
+
+  // No closed nanosecond overlaps the span from the end of the position's launch times to the
+  // frame end
+  a_no_byte_closed4 :
+  assert property (@(posedge clk) age < 4'd10 ||
+      !(fit4[watched] && closed_time + (WIDE_W'(1) << FRAC_W) > end4 && closed_time < frame_end));
+
+  a_no_byte_closed0 :
+  assert property (@(posedge clk) age < 4'd10 ||
+      !(fit0[watched] && closed_time + (WIDE_W'(1) << FRAC_W) > end0 && closed_time < frame_end));
 
 endmodule

@@ -20,11 +20,11 @@ module tb_txsched;
   localparam int unsigned RATE_DELAY = 4;
   localparam int unsigned SLEW_LEFT_MAX = (1 << SLEW_LEFT_W) - 1;
 
-  // Engine delay behind time ahead, and the figures of the release rules that follow from it
+  // Engine delay behind the lead time, the lead, and the TOO_LONG margin of the release rules
   localparam int unsigned ENGINE_DELAY = ul_txsched_gcl_pkg::GCL_DELAY;
+  localparam longint LEAD_NS = longint'(ul_txsched_gcl_pkg::LEAD_NS);
   localparam longint unsigned INCR_HIGH = 64'd11006111394;
-  localparam int unsigned TOO_LONG_MARGIN_NS =
-      int'((longint'(ENGINE_DELAY + 6) * INCR_HIGH + (64'd1 << 32) - 1) >> 32) + 1;
+  localparam int unsigned TOO_LONG_MARGIN_NS = 1;
 
   typedef enum int {
     ADJ_STEP,
@@ -138,6 +138,7 @@ module tb_txsched;
   int                          settle_from;
   int                          settle_to;
   logic      [NUM_CLASSES-1:0] engine_open;
+  logic      [  FLAT_NS_W-1:0] engine_opening    [NUM_CLASSES];
   logic      [  FLAT_NS_W-1:0] engine_close      [NUM_CLASSES];
   logic      [  FLAT_NS_W-1:0] engine_window     [NUM_CLASSES];
   logic                        engine_settling;
@@ -150,6 +151,7 @@ module tb_txsched;
   int                          count_gate;
   int                          count_too_long;
   logic                        exact_lead;
+  logic                        slew_used;
 
   // Head model
   tb_frame_t                   queue             [NUM_CLASSES] [$];
@@ -271,6 +273,7 @@ module tb_txsched;
       default: begin
         slew_forward   = (adj_value > 0);
         slew_period    = (adj_value > 0) ? int'(adj_value) : int'(-adj_value);
+        slew_used      = 1'b1;
         slew_remaining = slew_total;
         slew_total     = -1;
       end
@@ -358,10 +361,10 @@ module tb_txsched;
     end
   endfunction
 
-  // Report the engine would give for the time ahead of cycle at, engine_lag cycles late
+  // Report the engine would give for the lead time of cycle at, engine_lag cycles late
   task automatic drive_engine(int at);
     longint reference;
-    reference = longint'(ahead_hist[(at-engine_lag)%HISTORY][95:32]);
+    reference = longint'(ahead_hist[(at-engine_lag)%HISTORY][95:32]) + LEAD_NS;
     engine_settling <= (at >= settle_from && at <= settle_to);
     for (int c = 0; c < NUM_CLASSES; c++) begin
       logic   open;
@@ -371,8 +374,9 @@ module tb_txsched;
       if (at >= settle_from && at <= settle_to) begin
         open = 1'b0;
       end
-      engine_open[c]   <= open;
-      engine_close[c]  <= win_always[c] ? '1 : FLAT_NS_W'(finish);
+      engine_open[c]    <= open;
+      engine_opening[c] <= FLAT_NS_W'(start);
+      engine_close[c]   <= win_always[c] ? '1 : FLAT_NS_W'(finish);
       engine_window[c] <= win_always[c] ? '1 : FLAT_NS_W'(win_close[c] - win_open[c]);
     end
   endtask
@@ -426,7 +430,8 @@ module tb_txsched;
         flat_t'(lanes) * byte_time(incr_hist[(word_cycle_value-AHEAD_CYCLES)%HISTORY]);
   endfunction
 
-  // Every byte from /S/ to the end of the gap must lie in one open window
+  // Every byte from the SFD to the end of the gap must lie in one open window, except that the
+  // SFD can precede the opening by the rounding to a start position
   task automatic check_gate_bytes(tb_cpl_t rec, logic lane4, int sfd_cycle, int start_byte,
                                   int end_byte);
     flat_t  first;
@@ -455,11 +460,12 @@ module tb_txsched;
       errors++;
     end
     last_byte = end_byte - 1;
+    first = wire_time(sfd_cycle, lane4 ? 3 : 7) + sfd_allowance();
     gate_at(rec.cls, longint'(first[95:32]), open, start, finish);
     gate_checked++;
     if (!open) begin
-      $error("frame %0d (class %0d): /S/ at %0d ns while its gate is closed", rec.id, rec.cls,
-             first[95:32]);
+      $error("frame %0d (class %0d): SFD plus its rounding at %0d ns while its gate is closed",
+             rec.id, rec.cls, first[95:32]);
       errors++;
     end
     end_id.push_back(rec.id);
@@ -467,6 +473,14 @@ module tb_txsched;
     end_lanes.push_back(last_byte % 8 + 1);
     end_finish.push_back(finish);
   endtask
+
+  // Largest distance by which an SFD can precede the opening of its window
+  function automatic flat_t sfd_allowance();
+    longint thousandths;
+    thousandths = rate10 ? 2243 : 641;
+    if (slew_used) thousandths += rate10 ? 1500 : 500;
+    return flat_t'((thousandths << 32) / 1000);
+  endfunction
 
   // Check the last byte once time ahead has reached its word
   task automatic check_gate_ends();
@@ -1174,6 +1188,14 @@ module tb_txsched;
     engine_forced = 1'b1;
     force dut.gcl_gate_open = engine_open;
     force dut.gcl_settling = engine_settling;
+    force dut.gcl_open_ns[0] = engine_opening[0];
+    force dut.gcl_open_ns[1] = engine_opening[1];
+    force dut.gcl_open_ns[2] = engine_opening[2];
+    force dut.gcl_open_ns[3] = engine_opening[3];
+    force dut.gcl_open_ns[4] = engine_opening[4];
+    force dut.gcl_open_ns[5] = engine_opening[5];
+    force dut.gcl_open_ns[6] = engine_opening[6];
+    force dut.gcl_open_ns[7] = engine_opening[7];
     force dut.gcl_close_ns[0] = engine_close[0];
     force dut.gcl_close_ns[1] = engine_close[1];
     force dut.gcl_close_ns[2] = engine_close[2];
@@ -1202,13 +1224,12 @@ module tb_txsched;
     return flat_t'(positions) * flat_t'(64'd5503055699);
   endfunction
 
-  // Launch time after an opening from which a launch is never refused as GATE, for an engine
-  // delay: the delay and three cycles of gate sample age, plus the distance from the time sample
-  // of a position to the far edge of the launch times it owns (9 byte times at 25G, 9.8 at 10G)
+  // Distance after an opening within which the rules leave the outcome open: none with the
+  // engine at its delay, the cycles of a later report otherwise, and 13 ns while slews run
   function automatic longint open_lead_ns(int delay);
-    longint sixteenths;
-    sixteenths = longint'(delay + 3) * 16 + (rate10 ? 49 : 18);
-    return longint'((sixteenths * INCR_HIGH + (64'd16 << 32) - 1) / (64'd16 << 32));
+    longint lead;
+    lead = (delay > int'(ENGINE_DELAY)) ? longint'(delay - int'(ENGINE_DELAY)) * 3 + 1 : 0;
+    return slew_used ? lead + 13 : lead;
   endfunction
 
   function automatic logic too_long_for(int c, int bytes);
@@ -1220,26 +1241,27 @@ module tb_txsched;
     return longint'(span[95:32]) + longint'(TOO_LONG_MARGIN_NS) > win_close[c] - win_open[c];
   endfunction
 
-  // Outcome of a Qbv launch-time frame, or either outcome where the rules leave a margin
+  // Outcome of a Qbv launch-time frame, or either outcome where the rules leave a margin. The
+  // slot time T lies at most 8 ns before the launch time, and a launch time before an opening
+  // can share its start position with the opening only within the largest position spacing.
   function automatic int expect_launch(int c, int bytes, flat_t launch);
     logic   open;
     longint start;
     longint finish;
     flat_t  span;
     flat_t  lead;
+    flat_t  spacing;
     if (too_long_for(c, bytes)) begin
       return int'(TX_ST_TOO_LONG);
     end
+    span = span_bound(bytes);
+    spacing = ns_to_flat(rate10 ? 5 : 2);
     gate_at(c, longint'(launch[95:32]), open, start, finish);
     if (!open) begin
-      return int'(TX_ST_GATE);
+      gate_at(c, longint'((launch + spacing) >> 32), open, start, finish);
+      return open ? EXPECT_SENT_OR_GATE : int'(TX_ST_GATE);
     end
-    span = span_bound(bytes);
-    if (exact_lead) begin
-      lead = ns_to_flat(open_lead_ns(engine_lag));
-    end else begin
-      lead = ns_to_flat(longint'(4 + engine_lag) * 3 + 10);
-    end
+    lead = ns_to_flat(open_lead_ns(engine_lag));
     if (launch - ns_to_flat(8) + span > (flat_t'(finish) << 32)) begin
       return int'(TX_ST_GATE);
     end
@@ -1763,39 +1785,34 @@ module tb_txsched;
     slew_period = 0;
   endtask
 
-  // Frames at the TOO_LONG boundary and launch times at the opening lead, engine at its delay
+  // Exact fit: a window of the span in whole ns plus the margin passes a frame and one 1 ns
+  // shorter refuses it. Launch times at an opening leave on time, and one position before it
+  // completes as GATE. The engine model runs at its delay.
   task automatic run_margin();
     longint scale;
     longint window;
     int     fit_positions;
-    int     short_positions;
-    longint short_ns;
     setup_gates();
     engine_lag = int'(ENGINE_DELAY);
     exact_lead = 1'b1;
     scale = rate10 ? 2 : 1;
-
-    // A window one ns short of the margin for one frame, and the longest frame that fits it
-    short_positions = rate10 ? 300 : 400;
-    short_ns = longint'(span_bound(4 * short_positions) >> 32);
-    window = short_ns + longint'(TOO_LONG_MARGIN_NS) - 1;
-    fit_positions = 0;
-    for (int p = 20; p < short_positions; p++) begin
-      if (longint'(span_bound(4 * p) >> 32) + longint'(TOO_LONG_MARGIN_NS) <= window) begin
-        fit_positions = p;
-      end
-    end
-    win_open[5]  = 3000 * scale;
-    win_close[5] = 3000 * scale + window;
+    fit_positions = rate10 ? 299 : 399;
+    window = longint'(span_bound(4 * fit_positions) >> 32) + longint'(TOO_LONG_MARGIN_NS);
     cfg.launch_enable <= 8'hF0;
-    $display("tb_txsched: margin %0d ns, %0d positions fit a %0d ns window, %0d do not",
-             TOO_LONG_MARGIN_NS, fit_positions, window, short_positions);
+    $display("tb_txsched: margin %0d ns, %0d positions fit a %0d ns window exactly",
+             TOO_LONG_MARGIN_NS, fit_positions, window);
 
-    for (int k = 0; k < 6; k++) begin
+    for (int k = 0; k < 8; k++) begin
       longint opening;
+      longint opening6;
       longint periods;
       int     id;
       int     bytes;
+      flat_t  launch;
+
+      // Every other round takes 1 ns off the window
+      win_open[5]  = 3000 * scale;
+      win_close[5] = 3000 * scale + window - ((k % 2 == 1) ? 1 : 0);
 
       // Post before the next opening, alone on the wire
       periods = longint'(now_ahead() >> 32) + 1500 * scale - gate_base - win_open[5];
@@ -1807,20 +1824,21 @@ module tb_txsched;
         @(posedge clk);
       end
       id = frames_total;
-      bytes = 4 * ((k % 2 == 0) ? fit_positions : short_positions);
+      bytes = 4 * fit_positions;
       post(5, make_frame(bytes - int'(PLAIN_OVERHEAD), 5, 1'b0, 1'b0, '0, 9200 + k),
            (k % 2 == 0) ? int'(TX_ST_OK) : int'(TX_ST_TOO_LONG));
 
-      // Launch-time frames of class 6 exactly at the lead after its own opening
-      if (k % 2 == 0) begin
-        longint lead;
-        flat_t  launch;
-        lead = open_lead_ns(engine_lag);
-        launch = (flat_t'(opening - win_open[5] + win_open[6] + gate_cycle) << 32) +
-            ns_to_flat(lead) + flat_t'(k) * flat_t'(32'h4000_0000);
-        post(6, make_frame(64, 6, 1'b0, 1'b1, launch, 9300 + k), expect_launch(
-             6, 64 + int'(PLAIN_OVERHEAD), launch));
-      end
+      // Launch-time frames of class 6 at its next opening, a fraction after it, or one start
+      // position before it
+      opening6 = opening - win_open[5] + win_open[6] + gate_cycle;
+      case (k % 4)
+        0: launch = flat_t'(opening6) << 32;
+        1: launch = (flat_t'(opening6) << 32) + flat_t'(32'hC000_0000);
+        2: launch = (flat_t'(opening6) << 32) + ns_to_flat(1);
+        default: launch = (flat_t'(opening6) << 32) - ns_to_flat(rate10 ? 5 : 2);
+      endcase
+      post(6, make_frame(64 + 32 * k, 6, 1'b0, 1'b1, launch, 9300 + k),
+           (k % 4 == 3) ? int'(TX_ST_GATE) : int'(TX_ST_OK));
 
       // A frame that fits must go in this window
       while (now_ahead() < (flat_t'(opening + window + 100) << 32)) begin
@@ -1929,6 +1947,7 @@ module tb_txsched;
     win_always = '1;
     gate_checked = 0;
     exact_lead = 1'b0;
+    slew_used = 1'b0;
     count_gate = 0;
     count_too_long = 0;
     slew_period = 0;

@@ -12,8 +12,9 @@ module tb_txsched_gcl;
   localparam longint COMMIT_LEAD = 4096;
   localparam int HISTORY = 4096;
 
-  // Outputs follow time ahead of this many cycles earlier
+  // Outputs follow the lead time of this many cycles earlier
   localparam int DELAY = ul_txsched_gcl_pkg::GCL_DELAY;
+  localparam longint LEAD = longint'(ul_txsched_gcl_pkg::LEAD_NS);
 
   // A change locks this far before its time, less the old list's extension
   localparam longint LOCK_LEAD = 4096;
@@ -54,6 +55,7 @@ module tb_txsched_gcl;
   flat_time_t             ahead_flat;
   logic                   ahead_stepped;
   logic [NUM_CLASSES-1:0] gate_open;
+  logic [FLAT_NS_W-1:0]   open_ns       [NUM_CLASSES];
   logic [FLAT_NS_W-1:0]   close_ns      [NUM_CLASSES];
   logic [FLAT_NS_W-1:0]   window_max    [NUM_CLASSES];
   logic                   settling;
@@ -67,6 +69,7 @@ module tb_txsched_gcl;
       .ahead_flat   (ahead_flat),
       .ahead_stepped(ahead_stepped),
       .gate_open    (gate_open),
+      .open_ns      (open_ns),
       .close_ns     (close_ns),
       .window_max   (window_max),
       .settling     (settling)
@@ -108,6 +111,9 @@ module tb_txsched_gcl;
   bit          queued;
   longint      queued_time;
   longint      queued_ref;
+  longint      swap_time;
+  bit          instant_closes = 1'b1;
+  longint      restart_floor;
 
   // Gates while no list runs
   logic [7:0]  admin_seen_model;
@@ -120,6 +126,7 @@ module tb_txsched_gcl;
 
   // Latest close promised for each class while its gate was open
   longint      promised      [NUM_CLASSES];
+  longint      promised_from [NUM_CLASSES];
   int          model_version;
   int          last_change_cycle;
 
@@ -128,6 +135,7 @@ module tb_txsched_gcl;
   longint      checks_safe;
   longint      checks_exact;
   longint      checks_open;
+  longint      checks_opening;
   int          oper_reads;
   bit          exact_after_settle;
   bit          settle_seen;
@@ -219,8 +227,9 @@ module tb_txsched_gcl;
     e = epoch_at(t);
     if (epochs[e].admin) return epochs[e].admin_gates[c];
     locate(e, t, cycle_start, entry);
-    // A zero-length closing entry at exactly this time closes the gate
-    for (int j = entry - 1; j >= 0; j--) begin
+    // A zero-length closing entry at exactly this time closes the gate, unless a window that
+    // opens at this time is asked for
+    for (int j = entry - 1; j >= 0 && instant_closes; j--) begin
       if (cycle_start + epochs[e].start[j] != t) break;
       if (!epochs[e].gates[j][c]) return 1'b0;
     end
@@ -236,7 +245,7 @@ module tb_txsched_gcl;
     int     entry;
     int     walked;
     at = t;
-    for (int hop = 0; hop < 8; hop++) begin
+    for (int hop = 0; hop < 64; hop++) begin
       e = epoch_at(at);
       if (epochs[e].admin) begin
         if (!epochs[e].admin_gates[c]) return at;
@@ -274,6 +283,39 @@ module tb_txsched_gcl;
       at = next_time;
     end
     return at;
+  endfunction
+
+  // Start of the run of open entries that holds time t, walking back across cycle starts and list
+  // changes. The first list after no list opens no earlier than its start, and PAST marks a run
+  // that reaches back beyond what the engine has executed.
+  function automatic longint model_opening(int c, longint t);
+    longint cycle_start;
+    longint run_start;
+    int     e;
+    int     entry;
+    int     walked;
+    e = epoch_at(t);
+    if (epochs[e].admin) return PAST;
+    locate(e, t, cycle_start, entry);
+    run_start = cycle_start + epochs[e].start[entry];
+    walked = 0;
+    forever begin
+      if (entry > 0) begin
+        entry = entry - 1;
+      end else if (cycle_start > epochs[e].t_start) begin
+        cycle_start = cycle_start - epochs[e].cycle;
+        entry = epochs[e].n_exec - 1;
+      end else begin
+        if (e == 0 || epochs[e - 1].admin) return run_start;
+        if (!final_calm(e - 1)) return PAST;
+        e = e - 1;
+        locate(e, run_start - 1, cycle_start, entry);
+      end
+      if (!epochs[e].gates[entry][c]) return run_start;
+      run_start = cycle_start + epochs[e].start[entry];
+      walked++;
+      if (walked > 4 * GCL_ENTRIES + 8) return PAST;
+    end
   endfunction
 
   // Longest open window of each class, wrapping across the cycle end
@@ -389,7 +431,8 @@ module tb_txsched_gcl;
     model_drop_pending();
     ep = epoch_from_admin();
     base = admin_base_sec * NS_PER_SEC + admin_base_ns;
-    pending_ref = commit_ahead + COMMIT_LEAD;
+    // A commit after the swap but before time ahead reaches the change waits for it as well
+    pending_ref = ((commit_ahead < swap_time) ? swap_time : commit_ahead) + COMMIT_LEAD;
     pending_time = change_time_for(base, admin_cycle, pending_ref);
     pending_commit = commit_ahead;
     ep.anchor = pending_time;
@@ -398,7 +441,7 @@ module tb_txsched_gcl;
     epochs[last].t_end = pending_time;
     if (!epochs[last].admin) begin
       epochs[last].has_final = 1'b1;
-      epochs[last].final_start = final_start_for(last, pending_time, commit_ahead);
+      epochs[last].final_start = final_start_for(last, pending_time, commit_ahead + LEAD);
     end
     epochs.push_back(ep);
     pending = 1'b1;
@@ -445,11 +488,15 @@ module tb_txsched_gcl;
     model_change_at = at;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (promised[c] > at) begin
+        longint from_ns;
+        from_ns = (promised_from[c] > at) ? promised_from[c] : at;
         limit = (promised[c] < at + PROMISE_SPAN) ? promised[c] : at + PROMISE_SPAN;
-        if (model_close(c, at) < limit) begin
+        instant_closes = 1'b0;
+        if (model_close(c, from_ns) < limit) begin
           report_error($sformatf("%s at %0d closes class %0d at %0d, but it was promised open to %0d",
-                                 cause, at, c, model_close(c, at), promised[c]));
+                                 cause, at, c, model_close(c, from_ns), promised[c]));
         end
+        instant_closes = 1'b1;
         promised[c] = limit;
       end
     end
@@ -491,14 +538,16 @@ module tb_txsched_gcl;
   function automatic void model_step();
     int keep;
     for (int c = 0; c < NUM_CLASSES; c++) promised[c] = PAST;
-    if (pending && (pending_time <= hist_ns[cycle_count % HISTORY] || pending_time <= ahead_ns)) begin
+    if (pending && (pending_time <= hist_ns[cycle_count % HISTORY] + LEAD
+                    || pending_time <= ahead_ns + LEAD)) begin
       pending = 1'b0;
     end
+    restart_floor = ahead_ns + LEAD + 256;
     keep = pending ? epochs.size() - 2 : epochs.size() - 1;
     for (int e = 0; e < keep; e++) void'(epochs.pop_front());
     epochs[0].t_start = PAST;
     if (pending && !epochs[0].admin) begin
-      epochs[0].final_start = final_start_for(0, pending_time, ahead_ns);
+      epochs[0].final_start = final_start_for(0, pending_time, ahead_ns + LEAD);
     end
     model_version++;
   endfunction
@@ -508,8 +557,10 @@ module tb_txsched_gcl;
     longint previous;
     if (rst_n) begin
       previous = hist_ns[(cycle_count - 1) % HISTORY];
-      if (pending && previous >= pending_time) begin
+      if (previous >= swap_time) swap_time = PAST;
+      if (pending && previous + LEAD >= pending_time) begin
         if (queued) build_cycle = cycle_count;
+        if (previous < pending_time) swap_time = pending_time;
         pending = queued;
         pending_time = queued_time;
         pending_ref = queued_ref;
@@ -562,29 +613,50 @@ module tb_txsched_gcl;
     if (rst_n && cycle_count > 16) begin
       now_ns = hist_ns[cycle_count % HISTORY];
 
-      // The promise: open from time ahead up to the close
+      // The promise: open from the opening up to the close. A window that opens at the instant
+      // of a zero-length closing entry is open from that instant on.
       for (int c = 0; c < NUM_CLASSES; c++) begin
         if (gate_open[c]) begin
+          longint from_ns;
           checks_open++;
-          if (dut_close(c) > now_ns) begin
+          instant_closes = 1'b0;
+          from_ns = (longint'(open_ns[c]) > now_ns) ? longint'(open_ns[c]) : now_ns;
+          if (longint'(open_ns[c]) > dut_close(c)) begin
+            report_error($sformatf("class %0d opens at %0d, after its close %0d", c,
+                                   open_ns[c], dut_close(c)));
+          end else if (longint'(open_ns[c]) < dut_close(c)
+                       && !model_gate(c, longint'(open_ns[c]))) begin
+            report_error($sformatf("class %0d reported open from %0d but the model has it closed",
+                                   c, open_ns[c]));
+          end else if (dut_close(c) <= now_ns && longint'(open_ns[c]) < dut_close(c)
+                       && model_close(c, longint'(open_ns[c])) < dut_close(c)) begin
+            report_error($sformatf("class %0d reported open from %0d to %0d, the model closes it at %0d",
+                                   c, open_ns[c], dut_close(c),
+                                   model_close(c, longint'(open_ns[c]))));
+          end
+          if (dut_close(c) > from_ns) begin
             checks_safe++;
             // The outputs learn of a change some cycles late, and such a promise only holds
             // up to the span after the change
-            if (dut_close(c) > promised[c]) promised[c] = dut_close(c);
+            if (dut_close(c) > promised[c]) begin
+              promised[c] = dut_close(c);
+              promised_from[c] = from_ns;
+            end
             if (cycle_count - model_change_cycle <= DELAY + 1
                 && promised[c] > model_change_at + PROMISE_SPAN) begin
               promised[c] = model_change_at + PROMISE_SPAN;
             end
-            if (!model_gate(c, now_ns)) begin
+            if (!model_gate(c, from_ns)) begin
               report_error($sformatf("class %0d open at %0d but the model has it closed (close %0d)",
-                                     c, now_ns, dut_close(c)));
-            end else if (dut_close(c) > model_close(c, now_ns)
+                                     c, from_ns, dut_close(c)));
+            end else if (dut_close(c) > model_close(c, from_ns)
                          && (cycle_count - model_change_cycle > DELAY + 1
-                             || model_close(c, now_ns) < now_ns + PROMISE_SPAN)) begin
+                             || model_close(c, from_ns) < now_ns + PROMISE_SPAN)) begin
               report_error($sformatf("class %0d close %0d after the model's close %0d at %0d", c,
-                                     dut_close(c), model_close(c, now_ns), now_ns));
+                                     dut_close(c), model_close(c, from_ns), from_ns));
             end
           end
+          instant_closes = 1'b1;
         end
       end
       if (settling) begin
@@ -600,7 +672,7 @@ module tb_txsched_gcl;
       end
 
       // Exact tracking while every entry is long enough
-      then_ns = hist_ns[(cycle_count - DELAY) % HISTORY];
+      then_ns = hist_ns[(cycle_count - DELAY) % HISTORY] + LEAD;
       calm_now = epochs[epoch_at(then_ns)].calm && epochs[epoch_at(now_ns)].calm
                  && (!epochs[epoch_at(then_ns)].has_final || final_calm(epoch_at(then_ns))
                      || then_ns < epochs[epoch_at(then_ns)].final_start)
@@ -620,6 +692,14 @@ module tb_txsched_gcl;
             report_error($sformatf("class %0d gate %0b, model %0b at %0d", c, gate_open[c],
                                    expected_open, then_ns));
           end else if (expected_open) begin
+            expected_close = model_opening(c, then_ns);
+            if (expected_close > restart_floor) begin
+              checks_opening++;
+              if (longint'(open_ns[c]) != expected_close) begin
+                report_error($sformatf("class %0d opening %0d, model %0d at %0d", c, open_ns[c],
+                                       expected_close, then_ns));
+              end
+            end
             expected_close = model_close(c, then_ns);
             if (!(pending && expected_close >= pending_ref)) begin
               checks_exact++;
@@ -635,14 +715,14 @@ module tb_txsched_gcl;
       // Longest windows: the larger of both lists while a change is pending, and none while the
       // pending list may still be being built
       if (!window_checks) begin
-      end else if (pending && now_ns < pending_time && !epochs[epoch_at(now_ns)].admin
+      end else if (pending && now_ns + LEAD < pending_time && !epochs[epoch_at(now_ns + LEAD)].admin
           && cycle_count - last_change_cycle > 16
           && cycle_count - last_step_cycle > CATCH_UP) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
           longint old_window;
           longint new_window;
           longint got;
-          old_window = model_window(epoch_at(now_ns), c);
+          old_window = model_window(epoch_at(now_ns + LEAD), c);
           new_window = queued ? NEVER : model_window(epochs.size() - 1, c);
           expected_close = (old_window > new_window) ? old_window : new_window;
           got = (window_max[c] == '1) ? NEVER : longint'(window_max[c]);
@@ -651,14 +731,14 @@ module tb_txsched_gcl;
                                    expected_close));
           end
         end
-      end else if (!pending && epoch_at(hist_ns[(cycle_count - 16) % HISTORY]) == epoch_at(now_ns)
+      end else if (!pending && epoch_at(hist_ns[(cycle_count - 16) % HISTORY] + LEAD) == epoch_at(now_ns + LEAD)
           && cycle_count - last_change_cycle > 16 && cycle_count - last_step_cycle > CATCH_UP
-          && (epoch_at(now_ns) == 0
-              || (epochs[epoch_at(now_ns) - 1].calm && final_calm(epoch_at(now_ns) - 1))
-              || now_ns - epochs[epoch_at(now_ns)].t_start > CATCH_UP_NS)) begin
+          && (epoch_at(now_ns + LEAD) == 0
+              || (epochs[epoch_at(now_ns + LEAD) - 1].calm && final_calm(epoch_at(now_ns + LEAD) - 1))
+              || now_ns + LEAD - epochs[epoch_at(now_ns + LEAD)].t_start > CATCH_UP_NS)) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
-          expected_close = epochs[epoch_at(now_ns)].admin ? NEVER
-                           : model_window(epoch_at(now_ns), c);
+          expected_close = epochs[epoch_at(now_ns + LEAD)].admin ? NEVER
+                           : model_window(epoch_at(now_ns + LEAD), c);
           if ((window_max[c] == '1 ? NEVER : longint'(window_max[c])) != expected_close) begin
             report_error($sformatf("class %0d window %0d, model %0d", c, window_max[c],
                                    expected_close));
@@ -783,9 +863,12 @@ module tb_txsched_gcl;
 
   // Check the status the register block reads back
   task automatic check_status(bit want_pending, bit want_running);
-    if (cfg.gcl_pending != want_pending || cfg.gcl_running != want_running) begin
+    // Pending stays set from the swap until time ahead reaches the change
+    if (cfg.gcl_pending != (want_pending || (ahead_ns < swap_time))
+        || cfg.gcl_running != want_running) begin
       report_error($sformatf("status pending %0b running %0b, expected %0b %0b", cfg.gcl_pending,
-                             cfg.gcl_running, want_pending, want_running));
+                             cfg.gcl_running, want_pending || (ahead_ns < swap_time),
+                             want_running));
     end
   endtask
 
@@ -893,7 +976,7 @@ module tb_txsched_gcl;
     end
   endtask
 
-  // Commit in the cycle after time ahead reaches a change, so that the commit waits for the swap
+  // Commit shortly before the lead time reaches a change, so that the commit waits for the swap
   task automatic commit_at_change();
     longint change;
     random_list(1'b0, 1'b0, 1'b0);
@@ -903,8 +986,7 @@ module tb_txsched_gcl;
     wait_cycles(500);
     random_list(1'b1, 1'b0, 1'b0);
     @(negedge clk);
-    while (hist_ns[cycle_count % HISTORY] < change) @(negedge clk);
-    @(negedge clk);
+    while (hist_ns[cycle_count % HISTORY] + LEAD + 12 < change) @(negedge clk);
     cfg.gcl_commit = 1'b1;
     @(negedge clk);
     cfg.gcl_commit = 1'b0;
@@ -1197,6 +1279,9 @@ module tb_txsched_gcl;
     build_cycle = -100000;
     model_change_cycle = -100000;
     for (int c = 0; c < NUM_CLASSES; c++) promised[c] = PAST;
+    swap_time = PAST;
+    restart_floor = PAST;
+    checks_opening = 0;
     model_version = 0;
     epochs.delete();
     begin
@@ -1248,6 +1333,7 @@ module tb_txsched_gcl;
 
     $display("%s: %0d open-gate checks, %0d against the close, %0d exact, %0d operational reads",
              test_name, checks_open, checks_safe, checks_exact, oper_reads);
+    $display("%s: %0d exact openings", test_name, checks_opening);
     $display("%s: longest settling %0d cycles", test_name, settle_longest);
     if (checks_safe == 0) report_error("no open gate was checked");
     if (exact_checks && checks_exact == 0) report_error("no exact check ran");

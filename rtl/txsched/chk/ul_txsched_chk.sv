@@ -27,6 +27,7 @@ module ul_txsched_chk
     // Gates, clock and hold
     input logic       [NUM_CLASSES-1:0] qbv_enable,
     input logic       [NUM_CLASSES-1:0] gate_open,
+    input logic       [  FLAT_NS_W-1:0] open_ns      [NUM_CLASSES],
     input logic       [  FLAT_NS_W-1:0] close_ns     [NUM_CLASSES],
     input flat_time_t                   ahead_flat,
     input logic       [SLEW_LEFT_W-1:0] slew_left,
@@ -56,11 +57,24 @@ module ul_txsched_chk
   localparam longint unsigned SPAN_10G = (5 * INCR_BOUND + 3) / 4 + 1;
   localparam longint unsigned BASE_10G = (INCR_BOUND + 1) / 2;
 
+  // Byte times at the increment bound, and the most by which an SFD can precede the opening of
+  // its window, without and with a forward slew (2^-32 ns)
+  localparam longint unsigned BYTE_25G = INCR_BOUND / 8;
+  localparam longint unsigned BYTE_10G = (5 * INCR_BOUND) / 16;
+  localparam longint unsigned SFD_LEAD_25G = INCR_BOUND / 4;
+  localparam longint unsigned SFD_LEAD_10G = (3 * INCR_BOUND - 4 * BYTE_10G) / 2;
+  localparam longint unsigned SLEW_LEAD_25G = 64'd1 << (FRAC_W - 1);
+  localparam longint unsigned SLEW_LEAD_10G = 64'd3 << (FRAC_W - 1);
+  localparam int unsigned SLEW_AGES = 4;
+
   typedef logic [FLAT_NS_W+FRAC_W:0] wide_t;
 
   flat_time_t                   ahead_history[HISTORY];
   logic       [NUM_CLASSES-1:0] open_history [HISTORY];
   logic       [  FLAT_NS_W-1:0] close_history[HISTORY] [NUM_CLASSES];
+  logic       [  FLAT_NS_W-1:0] opening_history[HISTORY] [NUM_CLASSES];
+  wide_t                        sfd_bound;
+  wide_t                        opening_bound;
   logic       [NUM_CLASSES-1:0] qbv_history  [HISTORY];
   logic       [SLEW_LEFT_W-1:0] slew_history [HISTORY];
   wide_t                        end_bound;
@@ -107,12 +121,14 @@ module ul_txsched_chk
     ahead_history[0] <= ahead_flat;
     open_history[0]  <= gate_open;
     close_history[0] <= close_ns;
+    opening_history[0] <= open_ns;
     qbv_history[0]   <= qbv_enable;
     slew_history[0]  <= slew_left;
     for (int age = 1; age < HISTORY; age++) begin
       ahead_history[age] <= ahead_history[age-1];
       open_history[age]  <= open_history[age-1];
       close_history[age] <= close_history[age-1];
+      opening_history[age] <= opening_history[age-1];
       qbv_history[age]   <= qbv_history[age-1];
       slew_history[age]  <= slew_history[age-1];
     end
@@ -142,11 +158,38 @@ module ul_txsched_chk
     release_open = open_history[GATE_AGE-1][token.class_id];
   end
 
-  // No byte of a Qbv frame may reach a closed gate
+  // Latest SFD time of the release plus the most it may precede its window's opening
+  always_comb begin
+    longint unsigned lead;
+    logic            slewing;
+    slewing = 1'b0;
+    for (int age = SLOT_AGE - SLEW_AGES; age < SLOT_AGE; age++) begin
+      slewing = slewing || (slew_history[age] != '0);
+    end
+    if (rate_10g) begin
+      lead = SFD_LEAD_10G + (slewing ? SLEW_LEAD_10G : 0);
+      sfd_bound = wide_t'(token.lane4 ? 3 * BYTE_10G : 7 * BYTE_10G);
+    end else begin
+      lead = SFD_LEAD_25G + (slewing ? SLEW_LEAD_25G : 0);
+      sfd_bound = wide_t'(token.lane4 ? 3 * BYTE_25G : 7 * BYTE_25G);
+    end
+    sfd_bound = sfd_bound + wide_t'(
+        {ahead_history[SLOT_AGE-1].ns, ahead_history[SLOT_AGE-1].frac}) + wide_t'(lead);
+    opening_bound = wide_t'(opening_history[GATE_AGE-1][token.class_id]) << FRAC_W;
+  end
+
+  // No byte of a Qbv frame may reach a closed gate, and its SFD precedes the opening by less than
+  // the rounding to a start position
   a_gate_release :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       (rel_valid && release_qbv) |-> (release_open && end_bound <= close_bound))
   else $error("ul_txsched: class %0d frame ends after its gate closes", $sampled(token.class_id));
+
+  a_gate_opening :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      (rel_valid && release_qbv) |-> (opening_bound < sfd_bound))
+  else $error("ul_txsched: class %0d frame starts too far before its gate opens",
+              $sampled(token.class_id));
 
   // Clock-change hold
   a_hold_no_decision :

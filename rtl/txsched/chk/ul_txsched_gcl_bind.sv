@@ -22,7 +22,7 @@ bind ul_txsched_gcl ul_txsched_gcl_chk u_gcl_chk (
     .known        (known),
     .unknown      (unknown),
     .queued       (queued),
-    .ahead        (ahead),
+    .ahead        (lead),
     .entry_end    (entry_end),
     .cycle_start  (cycle_start),
     .cycle_end    (cycle_end),
