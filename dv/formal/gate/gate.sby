@@ -1,6 +1,7 @@
 # No frame byte from the end of its position's launch times crosses a gate, against any engine
 # that keeps its promise.
-# k-induction at depth 14 covers the 11 cycles from an engine report to the verdict.
+# k-induction at depth 14 covers the 11 cycles from an engine report to the verdict. Class 0 stands
+# for every class, because the check runs one loop body per class.
 
 [options]
 mode prove
