@@ -992,7 +992,7 @@ Time now and time ahead
 Cycles are counted from the hard reset. Cycle 0 is the first cycle in which ``rst_n`` is high. Time now is zero in cycles 0, 1 and 2, and in cycle c from then on it is (c - 2) times the nominal increment until the first adjustment, in both formats. Time ahead is A times the nominal increment in cycles 0, 1 and 2 and (c - 2 + A) times it from then on.
 
 
-The clock keeps two copies. Time now is what software reads and what every timestamp uses. Time ahead runs exactly A = TX_LATENCY + SCHED_DEPTH cycles ahead of time now, so the value of time ahead in cycle t equals the value of time now in cycle t + A. The scheduler and the gate-list cycle timer use time ahead.
+The clock keeps two copies. Time now is what software reads and what every timestamp uses. Time ahead runs exactly A = TX_LATENCY + SCHED_DEPTH cycles ahead of time now, so the value of time ahead in cycle t equals the value of time now in cycle t + A. The scheduler uses time ahead, and the gate-list cycle timer a lead time taken from it (see "Gate list").
 
 An adjustment is a write of INCR_NS, ADJ_PPB, STEP_NS or SLEW_NS, or of PHC_CTRL.SET. Let w be the cycle in which its register write completes its last address or data handshake. A rate change (an INCR_NS or ADJ_PPB write) is never held. It reaches time ahead in cycle w + 10 and time now in cycle w + 10 + A, and ``adj_pending`` stays low. A step, a set or the start of a slew is held until the scheduler allows it. The clock raises ``adj_pending`` in cycle w + 6. If h is the first cycle at or after w + 6 in which ``adj_clear`` and ``adj_pending`` are both high, time ahead shows the adjustment from cycle h + 4 and time now from cycle h + 4 + A. ``adj_pending`` is high from cycle w + 6 to cycle h + 3 and low from h + 4. The scheduler raises ``adj_clear`` in cycle w + 7 at the earliest (see below), so a held adjustment reaches time ahead in cycle w + 11 at the earliest.
 
@@ -1441,7 +1441,7 @@ Wire times are counted in sixteenths of a cycle. A frame of B wire bytes lasts W
 Credit update
 ^^^^^^^^^^^^^
 
-Each active shaper applies the first rule that matches, once per cycle. A class is waiting while it has a frame at the head of its queue that has not been released. Its gate is open when the gate-list engine reports it open to the release decision (see Gate list, which gives the engine's delay behind time ahead), and always for a class without CTRL.QBV.
+Each active shaper applies the first rule that matches, once per cycle. A class is waiting while it has a frame at the head of its queue that has not been released. Its gate is open when the gate-list engine reports it open in that cycle (see "Release of shaped classes"), and always for a class without CTRL.QBV.
 
 .. list-table::
    :header-rows: 1
