@@ -1152,7 +1152,7 @@ A frame is released in one cycle, and the word carrying its SFD reaches the pins
 Launch rounding
 ~~~~~~~~~~~~~~~
 
-The possible SFD times are the start positions: two per valid word (lane 0 and lane 4 starts), 1.28 ns apart at 25 Gb/s and the nominal rate. A frame of a class with CTRL.LAUNCH set and a descriptor with FLAGS.LAUNCH is released at the position whose SFD time is nearest its launch time. Each position owns the half-open interval from half way to the previous position up to, but not including, half way to the next one. At 25 Gb/s, for a decision that sees time ahead T and byte time b, the lane-4 position of that word has SFD time T + 3b and owns [T + b, T + 5b), and its lane-0 position has SFD time T + 7b and owns [T + 5b, T' + b'), where T' and b' are the time ahead and byte time of the next word. Where two positions have SFD times s1 < s2 and the interval rule needs their midpoint (at 10 Gb/s, and across a rate change), the boundary is ceil((s1 + s2) / 2) in units of 2^-32 ns, so a launch time exactly on a midpoint belongs to the later position.
+The possible SFD times are the start positions: two per valid word (lane 0 and lane 4 starts), 1.28 ns apart at 25 Gb/s and the nominal rate. A frame of a class with CTRL.LAUNCH set and a descriptor with FLAGS.LAUNCH is released at the position whose SFD time is nearest its launch time. Each position owns the half-open interval from half way to the previous position up to, but not including, half way to the next one. Where two positions have SFD times s1 < s2, the boundary between them is ceil((s1 + s2) / 2) in units of 2^-32 ns, so a launch time exactly on a midpoint belongs to the later position. At 25 Gb/s, for a decision that sees time ahead T and byte time b, the lane-4 position of that word has SFD time T + 3b and its lane-0 position T + 7b, and the boundary between them is T + 5b. The boundary between the lane-0 position and the lane-4 position of the next word, whose time ahead and byte time are T' and b', is ceil((T + 7b + T' + 3b') / 2). Without a slew it lies (increment mod 8) / 2 units of 2^-32 ns before T' + b', and while a forward slew adds a nanosecond between the two words it lies half a nanosecond further before it.
 
 At the nominal rate this places every SFD within +/-0.64 ns of its launch time. With a positive rate adjustment the positions are more than 1.28 ns of clock time apart, and the bound becomes a quarter of the increment (0.64064 ns at +1000 ppm). At 10 Gb/s only valid words carry positions, the largest distance between positions is 4.48 ns, and the bound is +/-2.24 ns.
 
