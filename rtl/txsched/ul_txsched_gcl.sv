@@ -35,10 +35,10 @@ module ul_txsched_gcl
 
   // Lead time and time ahead, registered
   logic          [  FLAT_NS_W-1:0]                lead;
-  logic          [  FLAT_NS_W-1:0]                ahead_true;
-  logic          [  FLAT_NS_W-1:0]                ahead_guard;
-  logic          [  FLAT_NS_W-1:0]                ahead_lead;
-  logic          [  FLAT_NS_W-1:0]                ahead_sync;
+  logic          [  FLAT_NS_W-1:0]                ahead_q;
+  logic          [  FLAT_NS_W-1:0]                lead_guard;
+  logic          [  FLAT_NS_W-1:0]                commit_lead;
+  logic          [  FLAT_NS_W-1:0]                lead_sync;
 
   // Operational list
   logic                                           running;
@@ -178,17 +178,17 @@ module ul_txsched_gcl
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       lead        <= '0;
-      ahead_true  <= '0;
-      ahead_guard <= '0;
-      ahead_lead  <= '0;
-      ahead_sync  <= '0;
+      ahead_q  <= '0;
+      lead_guard <= '0;
+      commit_lead  <= '0;
+      lead_sync  <= '0;
       stepped     <= 1'b0;
     end else begin
       lead        <= ahead_flat.ns + LEAD_NS;
-      ahead_true  <= ahead_flat.ns;
-      ahead_guard <= ahead_flat.ns + (LEAD_NS + CHANGE_GUARD_NS);
-      ahead_lead  <= ahead_flat.ns + COMMIT_LEAD_NS;
-      ahead_sync  <= ahead_flat.ns + (LEAD_NS + SYNC_LEAD_NS);
+      ahead_q  <= ahead_flat.ns;
+      lead_guard <= ahead_flat.ns + (LEAD_NS + CHANGE_GUARD_NS);
+      commit_lead  <= ahead_flat.ns + COMMIT_LEAD_NS;
+      lead_sync  <= ahead_flat.ns + (LEAD_NS + SYNC_LEAD_NS);
       stepped     <= ahead_stepped;
     end
   end
@@ -199,10 +199,10 @@ module ul_txsched_gcl
       .rst_n            (rst_n),
       .cfg              (cfg),
       .ahead_ns         (ahead_flat.ns),
-      .ahead_q          (ahead_true),
+      .ahead_q          (ahead_q),
       .lead             (lead),
-      .lead_guard       (ahead_guard),
-      .commit_ref       (ahead_lead),
+      .lead_guard       (lead_guard),
+      .commit_ref       (commit_lead),
       .stepped          (stepped),
       .swap             (swap),
       .ext_lead         (ext_lead),
@@ -243,7 +243,7 @@ module ul_txsched_gcl
   assign sync_go = !search_busy && !stepped && (sync_state == SYNC_WAIT);
   assign change_go    = !search_busy && !stepped && (sync_state == SYNC_IDLE) && change_wait;
   assign search_start = sync_go || change_go;
-  assign search_at = sync_go ? ahead_sync : ref_time;
+  assign search_at = sync_go ? lead_sync : ref_time;
   assign search_base = sync_go ? oper_base_flat : pend_base_flat;
   assign search_cycle = sync_go ? oper_cycle : pend_cycle;
 
@@ -645,7 +645,7 @@ module ul_txsched_gcl
       .change_id      (change_id),
       .pending_unknown(unknown),
       .commit         (cfg.gcl_commit),
-      .commit_ref     (ahead_lead),
+      .commit_ref     (commit_lead),
       .change_time    (change_time),
       .ref_time       (ref_time),
       .new_close      (new_close),

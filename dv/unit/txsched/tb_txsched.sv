@@ -1787,17 +1787,25 @@ module tb_txsched;
 
   // Exact fit: a window of the span in whole ns plus the margin passes a frame and one 1 ns
   // shorter refuses it. Launch times at an opening leave on time, and one position before it
-  // completes as GATE. The engine model runs at its delay.
+  // completes as GATE. The engine model runs at its delay. With the engine itself the list is
+  // committed again with the exact window, which then stays.
   task automatic run_margin();
     longint scale;
     longint window;
     int     fit_positions;
+    bit     real_engine;
+    real_engine = $test$plusargs("engine");
     setup_gates();
-    engine_lag = int'(ENGINE_DELAY);
-    exact_lead = 1'b1;
     scale = rate10 ? 2 : 1;
     fit_positions = rate10 ? 299 : 399;
     window = longint'(span_bound(4 * fit_positions) >> 32) + longint'(TOO_LONG_MARGIN_NS);
+    if (real_engine) begin
+      win_open[5]  = 3000 * scale;
+      win_close[5] = 3000 * scale + window;
+      commit_list();
+    end
+    engine_lag = int'(ENGINE_DELAY);
+    exact_lead = 1'b1;
     cfg.launch_enable <= 8'hF0;
     $display("tb_txsched: margin %0d ns, %0d positions fit a %0d ns window exactly",
              TOO_LONG_MARGIN_NS, fit_positions, window);
@@ -1812,7 +1820,7 @@ module tb_txsched;
 
       // Every other round takes 1 ns off the window
       win_open[5]  = 3000 * scale;
-      win_close[5] = 3000 * scale + window - ((k % 2 == 1) ? 1 : 0);
+      win_close[5] = 3000 * scale + window - ((k % 2 == 1 && !real_engine) ? 1 : 0);
 
       // Post before the next opening, alone on the wire
       periods = longint'(now_ahead() >> 32) + 1500 * scale - gate_base - win_open[5];
@@ -1826,7 +1834,7 @@ module tb_txsched;
       id = frames_total;
       bytes = 4 * fit_positions;
       post(5, make_frame(bytes - int'(PLAIN_OVERHEAD), 5, 1'b0, 1'b0, '0, 9200 + k),
-           (k % 2 == 0) ? int'(TX_ST_OK) : int'(TX_ST_TOO_LONG));
+           (k % 2 == 0 || real_engine) ? int'(TX_ST_OK) : int'(TX_ST_TOO_LONG));
 
       // Launch-time frames of class 6 at its next opening, a fraction after it, or one start
       // position before it
@@ -1844,7 +1852,7 @@ module tb_txsched;
       while (now_ahead() < (flat_t'(opening + window + 100) << 32)) begin
         @(posedge clk);
       end
-      if (k % 2 == 0 && !command_cycle.exists(id)) begin
+      if ((k % 2 == 0 || real_engine) && !command_cycle.exists(id)) begin
         $error("frame %0d of %0d bytes fits the margin but missed its window", id, bytes);
         errors++;
       end
