@@ -24,6 +24,7 @@ bind ul_txsched ul_txsched_chk u_txsched_chk (
     .qbv_enable    (cfg.qbv_enable),
     .gate_open     (gcl_gate_open),
     .open_ns       (gcl_open_ns),
+    .gcl_lead      (u_gcl.lead),
     .close_ns      (gcl_close_ns),
     .ahead_flat    (time_bus.ahead_flat),
     .slew_left     (time_bus.ahead_slew_left),

@@ -28,6 +28,7 @@ module ul_txsched_chk
     input logic       [NUM_CLASSES-1:0] qbv_enable,
     input logic       [NUM_CLASSES-1:0] gate_open,
     input logic       [  FLAT_NS_W-1:0] open_ns      [NUM_CLASSES],
+    input logic       [  FLAT_NS_W-1:0] gcl_lead,
     input logic       [  FLAT_NS_W-1:0] close_ns     [NUM_CLASSES],
     input flat_time_t                   ahead_flat,
     input logic       [SLEW_LEFT_W-1:0] slew_left,
@@ -67,7 +68,22 @@ module ul_txsched_chk
   localparam longint unsigned SLEW_LEAD_10G = 64'd3 << (FRAC_W - 1);
   localparam int unsigned SLEW_AGES = 4;
 
+  // The report a release was judged on belongs to the lead time of cycle r - 17, which the
+  // engine's lead register holds in cycle r - 16. Without a forward slew that lead time lies
+  // between T + 17 ns and T + 19 ns, and a backward slew moves it up to 10 ns later.
+  localparam int unsigned LEAD_AGE = 16;
+  localparam longint unsigned LEAD_LOW = 64'd17 << FRAC_W;
+  localparam longint unsigned LEAD_HIGH = 64'd29 << FRAC_W;
+
   typedef logic [FLAT_NS_W+FRAC_W:0] wide_t;
+
+  logic       [  FLAT_NS_W-1:0] lead_history [LEAD_AGE];
+  logic       [SLEW_LEFT_W-1:0] slew_long    [LEAD_AGE];
+  wide_t                        report_lead;
+  wide_t                        slot_time;
+  logic                         lead_slewing;
+  logic                         ahead_stepped_seen;
+  int unsigned                  step_age;
 
   flat_time_t                   ahead_history[HISTORY];
   logic       [NUM_CLASSES-1:0] open_history [HISTORY];
@@ -157,6 +173,43 @@ module ul_txsched_chk
     release_qbv  = qbv_history[MODE_AGE-1][token.class_id];
     release_open = open_history[GATE_AGE-1][token.class_id];
   end
+
+  // Lead time of the report and forward slews between it and the slot, and steps in that time
+  always_ff @(posedge clk) begin
+    if (!rst_n || ahead_stepped) begin
+      step_age <= 0;
+    end else if (step_age <= LEAD_AGE) begin
+      step_age <= step_age + 1;
+    end
+  end
+
+  assign ahead_stepped_seen = (step_age <= LEAD_AGE);
+
+  always_ff @(posedge clk) begin
+    lead_history[0] <= gcl_lead;
+    slew_long[0]    <= slew_left;
+    for (int age = 1; age < LEAD_AGE; age++) begin
+      lead_history[age] <= lead_history[age-1];
+      slew_long[age]    <= slew_long[age-1];
+    end
+  end
+
+  always_comb begin
+    lead_slewing = 1'b0;
+    for (int age = 0; age < LEAD_AGE; age++) begin
+      lead_slewing = lead_slewing || (slew_long[age] != '0);
+    end
+    report_lead = wide_t'(lead_history[LEAD_AGE-1]) << FRAC_W;
+    slot_time   = wide_t'({ahead_history[SLOT_AGE-1].ns, ahead_history[SLOT_AGE-1].frac});
+  end
+
+  a_gate_lead :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      (rel_valid && release_qbv && !ahead_stepped_seen) |->
+      ((lead_slewing || report_lead > slot_time + wide_t'(LEAD_LOW)) &&
+       report_lead < slot_time + wide_t'(LEAD_HIGH)))
+  else $error("ul_txsched: gate report of class %0d belongs to a lead time off its slot",
+              $sampled(token.class_id));
 
   // Latest SFD time of the release plus the most it may precede its window's opening
   always_comb begin
