@@ -610,6 +610,12 @@ module tb_txsched_gcl;
     longint expected_close;
     bit expected_open;
     bit calm_now;
+    bit calm_lists;
+    bit calm_final;
+    bit calm_before;
+    bit calm_steps;
+    bit calm_writes;
+    int then_epoch;
     if (rst_n && cycle_count > 16) begin
       now_ns = hist_ns[cycle_count % HISTORY];
 
@@ -673,18 +679,19 @@ module tb_txsched_gcl;
 
       // Exact tracking while every entry is long enough
       then_ns = hist_ns[(cycle_count - DELAY) % HISTORY] + LEAD;
-      calm_now = epochs[epoch_at(then_ns)].calm && epochs[epoch_at(now_ns)].calm
-                 && (!epochs[epoch_at(then_ns)].has_final || final_calm(epoch_at(then_ns))
-                     || then_ns < epochs[epoch_at(then_ns)].final_start)
-                 && (epoch_at(then_ns) == 0
-                     || (epochs[epoch_at(then_ns) - 1].calm && final_calm(epoch_at(then_ns) - 1))
-                     || then_ns - epochs[epoch_at(then_ns)].t_start > CATCH_UP_NS)
-                 && ((cycle_count - last_step_cycle > CATCH_UP)
-                     || (exact_after_settle && settle_seen && cycle_count - last_step_cycle > DELAY))
-                 && !settling
-                 && (cycle_count - last_change_cycle > 8)
-                 && (cycle_count - admin_write_cycle > 10)
-                 && (cycle_count > DELAY + 32);
+      then_epoch = epoch_at(then_ns);
+      calm_lists = epochs[then_epoch].calm && epochs[epoch_at(now_ns)].calm;
+      calm_final = !epochs[then_epoch].has_final || final_calm(then_epoch)
+                   || then_ns < epochs[then_epoch].final_start;
+      calm_before = (then_epoch == 0)
+                    || (epochs[then_epoch - 1].calm && final_calm(then_epoch - 1))
+                    || then_ns - epochs[then_epoch].t_start > CATCH_UP_NS;
+      calm_steps = (cycle_count - last_step_cycle > CATCH_UP)
+                   || (exact_after_settle && settle_seen
+                       && cycle_count - last_step_cycle > DELAY);
+      calm_writes = !settling && (cycle_count - last_change_cycle > 8)
+                    && (cycle_count - admin_write_cycle > 10) && (cycle_count > DELAY + 32);
+      calm_now = calm_lists && calm_final && calm_before && calm_steps && calm_writes;
       if (exact_checks && calm_now) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
           expected_open = model_gate(c, then_ns);
