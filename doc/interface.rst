@@ -1323,7 +1323,7 @@ The scheduler takes a decision in cycle d only when all of the following hold. O
 
 - CTRL.TX_ENABLE is 1 and no TX soft reset is in progress (from the write that starts it until it has cleared).
 - The completion queue has a free entry. It holds 16 entries. Every decision takes one, and the entry is freed in the cycle its record leaves toward the transmit DMA. Records leave in decision order, and a sent frame's record waits for its SFD timestamp.
-- No held clock adjustment stops decisions: none from cycle w + 6 of the adjustment to cycle s + 10, where s is the cycle in which ``ahead_changed`` pulses (see "Time now and time ahead").
+- No held clock adjustment stops decisions: none from cycle w + 5 of the adjustment to cycle s + 10, where s is the cycle in which ``ahead_changed`` pulses (see "Time now and time ahead").
 - For a class with CTRL.QBV set, ``settling`` was low in cycles d - 9 to d - 1. ``settling`` is bounded (see "Clock steps") but its fall is not given to the cycle, so outcomes of Qbv classes during the first 393 cycles after a step or set while a list runs are not defined exactly.
 
 An error completion takes no wire time, so it does not wait for a start position. A frame that completes with an error is decided in the first cycle, from the cycle in which it is first judged, in which a decision is taken for its class, no class is released and no higher class completes with an error. This is the same at both rates, and at 10 Gb/s it includes the cycles whose slot has no valid word. In such a cycle a launch-time frame completes as LATE when its launch time lies before the interval of the lane-4 position of the next valid word, which is the end of the interval of the lane-0 position of the last valid word. The GATE outcome and the LATE outcome on a busy wire need a start position and are decided only in cycles with a valid word. A class whose frames all complete with errors on an otherwise idle scheduler therefore retires one every 8 cycles exactly, at both rates. A launch-time frame that waits behind k such frames of its class is judged 8k cycles after the first of them, and completes as LATE if its position has passed by then. This matters after a forward step or set, which can make many queued launch times pass at once.
