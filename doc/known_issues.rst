@@ -34,7 +34,6 @@ Verification gaps
 
 - Two mutant rows are waived (12 in ``ul_ghash`` and 28 in ``ul_txbuf``), with their reasons in ``dv/mutants/waived.tsv``. Rows 23 and 27 in ``ul_secy_rx_parse`` change the parse state only between frames, where the receive MAC never delivers a word, so they are caught by a bound assertion on the parse state and not by a difference at the ports. No mutant row lies in the gate-list engine, the shapers or the counters yet.
 - The top-level testbench builds on Verilator in about 9 minutes on 8 cores (19 CPU minutes), so CI runs only ``smoke``, ``macsec_bidir`` and ``launch_exact`` of the top-level tests on it.
-- No assertion checks that the gate report a decision uses belongs to the lead time that the release rules give. A wrong lead or pipeline offset would show only as GATE outcomes in simulation.
 - No make target measures line and branch coverage yet, and the proofs in ``dv/formal`` are run by ``make formal`` outside CI.
 - Every test runs on one fixed seed in CI. The top-level gate-list, shaper, time-pin and counter tests were also run on a few more seeds outside CI.
 - The top-level tests cannot reach a counter near 2^32 or 2^64, or the 64-cycle SLVERR of a counter read. The unit test ``lib_cnt_bank`` covers the carry between the two halves.
