@@ -986,19 +986,36 @@ module tb_txsched_gcl;
   // Commit shortly before the lead time reaches a change, so that the commit waits for the swap
   task automatic commit_at_change();
     longint change;
+    bit     after_swap;
     random_list(1'b0, 1'b0, 1'b0);
     commit();
     change = pending_time;
     // Let the engine finish reading the admin list before it is loaded again
     wait_cycles(500);
     random_list(1'b1, 1'b0, 1'b0);
+    after_swap = ($urandom_range(0, 1) == 1);
     @(negedge clk);
-    while (hist_ns[cycle_count % HISTORY] + LEAD + 12 < change) @(negedge clk);
+    if (after_swap) begin
+      // Commit after the swap but before time ahead reaches the change, where the reference is
+      // taken from the change time as for a commit that waits
+      while (hist_ns[cycle_count % HISTORY] + LEAD < change + 8) @(negedge clk);
+    end else begin
+      while (hist_ns[cycle_count % HISTORY] + LEAD + 12 < change) @(negedge clk);
+    end
     cfg.gcl_commit = 1'b1;
     @(negedge clk);
     cfg.gcl_commit = 1'b0;
     last_change_cycle = cycle_count;
-    if (!dut.queued) report_error("a commit right after the change time did not wait for the swap");
+    if (after_swap) begin
+      if (hist_ns[cycle_count % HISTORY] >= change) begin
+        report_error("the commit after the swap came after time ahead reached the change");
+      end
+      if (dut.queued) report_error("a commit after the swap waited for it");
+      $display("%s: commit at %0d after the swap of the change at %0d", test_name,
+               hist_ns[cycle_count % HISTORY], change);
+    end else if (!dut.queued) begin
+      report_error("a commit right before the swap did not wait for it");
+    end
     wait_cycles(4);
     check_status(1'b1, 1'b1);
     wait_until_ns(pending_time + longint'($urandom_range(100, 20_000)));
