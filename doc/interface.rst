@@ -994,7 +994,7 @@ Cycles are counted from the hard reset. Cycle 0 is the first cycle in which ``rs
 
 The clock keeps two copies. Time now is what software reads and what every timestamp uses. Time ahead runs exactly A = TX_LATENCY + SCHED_DEPTH cycles ahead of time now, so the value of time ahead in cycle t equals the value of time now in cycle t + A. The scheduler uses time ahead, and the gate-list cycle timer a lead time taken from it (see "Gate list").
 
-An adjustment is a write of INCR_NS, ADJ_PPB, STEP_NS or SLEW_NS, or of PHC_CTRL.SET. Let w be the cycle in which its register write completes its last address or data handshake. A rate change (an INCR_NS or ADJ_PPB write) is never held. It reaches time ahead in cycle w + 10 and time now in cycle w + 10 + A, and ``adj_pending`` stays low. A step, a set or the start of a slew is held until the scheduler allows it. The clock raises ``adj_pending`` in cycle w + 6. If h is the first cycle at or after w + 6 in which ``adj_clear`` and ``adj_pending`` are both high, time ahead shows the adjustment from cycle h + 4 and time now from cycle h + 4 + A. ``adj_pending`` is high from cycle w + 6 to cycle h + 3 and low from h + 4. The scheduler raises ``adj_clear`` in cycle w + 7 at the earliest (see below), so a held adjustment reaches time ahead in cycle w + 11 at the earliest.
+An adjustment is a write of INCR_NS, ADJ_PPB, STEP_NS or SLEW_NS, or of PHC_CTRL.SET. Let w be the cycle in which its register write completes its last address or data handshake. A rate change (an INCR_NS or ADJ_PPB write) is never held. It reaches time ahead in cycle w + 10 and time now in cycle w + 10 + A, and ``adj_pending`` stays low. A step, a set or the start of a slew is held until the scheduler allows it. The clock raises ``adj_pending`` in cycle w + 5. If h is the first cycle at or after w + 5 in which ``adj_clear`` and ``adj_pending`` are both high, time ahead shows the adjustment from cycle h + 4 and time now from cycle h + 4 + A. ``adj_pending`` is high from cycle w + 5 to cycle h + 3 and low from h + 4. The scheduler raises ``adj_clear`` in cycle w + 6 at the earliest (see below), so a held adjustment reaches time ahead in cycle w + 10 at the earliest, the cycle in which a rate change written in the same cycle would.
 
 .. list-table::
    :header-rows: 1
@@ -1009,7 +1009,7 @@ An adjustment is a write of INCR_NS, ADJ_PPB, STEP_NS or SLEW_NS, or of PHC_CTRL
      - w + 10
      - w + 10 + A
    * - STEP_NS, PHC_CTRL.SET, SLEW_NS
-     - w + 6 to h + 3
+     - w + 5 to h + 3
      - h + 4
      - h + 4 + A
 
@@ -1052,7 +1052,7 @@ If a slew reaches time ahead in cycle s (``ahead_changed`` pulses), its k-th cyc
      - 16
      - Nanoseconds the running forward slew will still add to time ahead after this cycle, saturated at 65,535.
 
-A step, a set or the start of a slew is held until the scheduler has let the wire run empty, so that a frame that is already released is timed against the clock its gate and launch checks used. From the first cycle in which ``adj_pending`` is high (cycle w + 6 of "Time now and time ahead") the scheduler takes no new decision, neither a release nor an error completion. Let c be the first cycle at or after w + 6 in which ``adj_pending`` is high and the last released frame, gap included, ends no later than the /S/ that a lane-4 start would have if released in cycle c + 2. The scheduler raises ``adj_clear`` in cycle c + 1, so h = c + 1, and keeps it high up to cycle h + 4. With no frame on the wire, c = w + 6, ``adj_clear`` rises in cycle w + 7 and the adjustment reaches time ahead in cycle w + 11. If s = h + 4 is the cycle in which ``ahead_changed`` pulses, no decision is taken up to cycle s + 10, and the first decision after the adjustment can be taken in cycle s + 11. By then every time sample in the scheduler's pipeline was taken after the change.
+A step, a set or the start of a slew is held until the scheduler has let the wire run empty, so that a frame that is already released is timed against the clock its gate and launch checks used. From the first cycle in which ``adj_pending`` is high (cycle w + 5 of "Time now and time ahead") the scheduler takes no new decision, neither a release nor an error completion. Let c be the first cycle at or after w + 5 in which ``adj_pending`` is high and the last released frame, gap included, ends no later than the /S/ that a lane-4 start would have if released in cycle c + 2. The scheduler raises ``adj_clear`` in cycle c + 1, so h = c + 1, and keeps it high up to cycle h + 4. With no frame on the wire, c = w + 5, ``adj_clear`` rises in cycle w + 6 and the adjustment reaches time ahead in cycle w + 10. If s = h + 4 is the cycle in which ``ahead_changed`` pulses, no decision is taken up to cycle s + 10, and the first decision after the adjustment can be taken in cycle s + 11. By then every time sample in the scheduler's pipeline was taken after the change.
 
 The scheduler keeps the wire occupancy in word positions of its own slots, not in time, and its launch barrier compares each launch time with the time ahead of the current slot. A step or a set, forward or backward and of any size, therefore leaves nothing in the old time base. When the adjustment reaches time ahead the wire has been empty since h, so the first frame after the adjustment is released at the first free slot from cycle s + 11, and the next held adjustment is granted on the idle wire as above.
 
@@ -1599,7 +1599,7 @@ Requests that meet
    * - Step, set or slew write while a released frame is on the wire
      - The adjustment waits until that frame, gap included, has left the wire. Decisions stop from the first cycle of ``adj_pending`` to cycle s + 10, where s is the cycle in which the change reaches time ahead.
    * - Step, set or slew write while the wire is empty
-     - ``adj_clear`` rises in cycle w + 7, the change reaches time ahead in cycle w + 11 and decisions resume in cycle w + 22.
+     - ``adj_clear`` rises in cycle w + 6, the change reaches time ahead in cycle w + 10 and decisions resume in cycle w + 21.
    * - Backward or forward step or set of any size
      - No wire or barrier state is kept in time, so frames posted after the step are released at their normal latency and the next held adjustment is granted at once on an idle wire.
    * - Rate change (INCR_NS, ADJ_PPB) while frames are queued or on the wire
