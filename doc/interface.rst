@@ -1056,7 +1056,7 @@ A step, a set or the start of a slew is held until the scheduler has let the wir
 
 The scheduler keeps the wire occupancy in word positions of its own slots, not in time, and its launch barrier compares each launch time with the time ahead of the current slot. A step or a set, forward or backward and of any size, therefore leaves nothing in the old time base. When the adjustment reaches time ahead the wire has been empty since h, so the first frame after the adjustment is released at the first free slot from cycle s + 11, and the next held adjustment is granted on the idle wire as above.
 
-The grant follows the first cycle of ``adj_pending`` by at most 650 cycles (1.67 us), which is one frame of 2,052 wire bytes at 10 Gb/s (642 cycles) plus the scheduler's own cycles. The wait is counted in word positions, so neither the increment nor a running slew lengthens it. Decisions stop for that time, plus the 4 cycles the clock needs to apply the change, plus 11 cycles. A launch-time frame whose launch position passes while decisions are stopped completes as LATE, and one that a forward step jumps over completes as LATE as before. The grant therefore comes in cycle w + 656 at the latest, and a held adjustment reaches time ahead at the latest in cycle w + 660 and time now in cycle w + 660 + A. The clock asserts the 650-cycle bound.
+The grant follows the first cycle of ``adj_pending`` by at most 650 cycles (1.67 us), which is one frame of 2,052 wire bytes at 10 Gb/s (642 cycles) plus the scheduler's own cycles. The wait is counted in word positions, so neither the increment nor a running slew lengthens it. Decisions stop for that time, plus the 4 cycles the clock needs to apply the change, plus 11 cycles. A launch-time frame whose launch position passes while decisions are stopped completes as LATE, and one that a forward step jumps over completes as LATE as before. The grant therefore comes in cycle w + 655 at the latest, and a held adjustment reaches time ahead at the latest in cycle w + 659 and time now in cycle w + 659 + A. The clock asserts the 650-cycle bound.
 
 A rate change (INCR_NS or ADJ_PPB) is not held. Its ``ahead_changed`` pulse comes without ``adj_pending`` in the cycle before, and it never stops a decision. The end bound of every frame already assumes the largest increment (+1000 ppm), and the launch positions follow the increment of each cycle.
 
