@@ -17,7 +17,6 @@ Limits of the design
 - Gate times refer to the SFD, as launch times do, so /S/ and the preamble of a frame at the first start position of a window can leave before its gate opens, by less than 2.88288 ns at 25 Gb/s and 8.48848 ns at 10 Gb/s (3.38288 ns and 11.48848 ns during a forward slew). Bytes from the end of the launch times that the start position owns onward always lie in the window.
 - While a forward slew runs, a launch-time frame at 10 Gb/s less than 2 ns after its opening can complete as GATE, and after a cycle start that the gate-list engine takes late, one less than 11 ns (25 Gb/s) or 17 ns (10 Gb/s) after it. While a backward slew runs, a frame of at most 88 wire bytes at 25 Gb/s that ends less than 1.6 ns before its close can complete as GATE or wait.
 - After a step or set while a list runs, the fall of the gate-list settling flag is bounded (384 cycles) but not exact, so the outcomes of Qbv classes in that time are not predicted to the cycle.
-- GCL_STATUS.CANCELLED and ERROR are still wired through three scheduler outputs that are tied to zero (``gcl_cancelled``, ``gcl_error``, ``ev_gcl_error``). Removing them needs the register block's interrupt unit and its unit testbench changed as well.
 - Two full classes can hold the whole shared pool of the page store (2 x 32 pages), and a third class then streams with its own 8 pages only. ``make test TEST=cbs_rate`` saw the line idle for 6,712 bytes in the first 5 us while two shaped classes filled the pool, and full rate after that.
 - The scheduler keeps best-effort frames away from a pending launch time with a wire time taken at +1000 ppm, so it can lose up to one start position before a launch-time frame.
 - OutPktsTooLong never counts, because a frame too long for the SecY is refused earlier as DESC_ERROR. A transmit frame released or completed during the counter sweep after the hard reset is not counted.

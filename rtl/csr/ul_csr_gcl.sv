@@ -174,10 +174,10 @@ module ul_csr_gcl
           error <= 1'b0;
         end
       end
-      if (cfg.gcl_cancelled || cfg.ev_gcl_cancel) begin
+      if (cfg.ev_gcl_cancel) begin
         cancelled <= 1'b1;
       end
-      if (cfg.gcl_error || cfg.ev_gcl_error || (commit_request && values_bad)) begin
+      if (commit_request && values_bad) begin
         error <= 1'b1;
       end
     end

@@ -68,7 +68,7 @@ module ul_csr_irq
     sys_event                       = '0;
     sys_event[IRQ_SYS_PN_EXHAUSTED] = cfg.ev_pn_exhausted;
     sys_event[IRQ_SYS_GCL_CANCEL]   = cfg.ev_gcl_cancel;
-    sys_event[IRQ_SYS_GCL_ERROR]    = cfg.ev_gcl_error || gcl_refused;
+    sys_event[IRQ_SYS_GCL_ERROR]    = gcl_refused;
     sys_event[IRQ_SYS_SA_ERROR]     = key_refused;
     sys_event[IRQ_SYS_CAPTURE0]     = cfg.ev_capture[0];
     sys_event[IRQ_SYS_CAPTURE1]     = cfg.ev_capture[1];

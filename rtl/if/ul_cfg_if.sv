@@ -57,8 +57,6 @@ interface ul_cfg_if;
   logic [31:0]                  gcl_rd_interval;
   logic                         gcl_pending;
   logic                         gcl_running;
-  logic                         gcl_cancelled;
-  logic                         gcl_error;
   ptp_time_t                    gcl_oper_base;
   logic [31:0]                  gcl_oper_cycle_ns;
   logic [GCL_INDEX_W:0]         gcl_oper_len;
@@ -148,7 +146,6 @@ interface ul_cfg_if;
   logic                         ev_rx_overrun;
   logic                         ev_pn_exhausted;
   logic                         ev_gcl_cancel;
-  logic                         ev_gcl_error;
   logic                         ev_capture [2];
   logic                         ev_pps;
 
@@ -196,8 +193,6 @@ interface ul_cfg_if;
     output gcl_rd_interval,
     input  gcl_pending,
     input  gcl_running,
-    input  gcl_cancelled,
-    input  gcl_error,
     input  gcl_oper_base,
     input  gcl_oper_cycle_ns,
     input  gcl_oper_len,
@@ -273,7 +268,6 @@ interface ul_cfg_if;
     input  ev_rx_overrun,
     input  ev_pn_exhausted,
     input  ev_gcl_cancel,
-    input  ev_gcl_error,
     input  ev_capture,
     input  ev_pps
   );
@@ -357,8 +351,6 @@ interface ul_cfg_if;
     input  gcl_rd_interval,
     output gcl_pending,
     output gcl_running,
-    output gcl_cancelled,
-    output gcl_error,
     output gcl_oper_base,
     output gcl_oper_cycle_ns,
     output gcl_oper_len,
@@ -370,8 +362,7 @@ interface ul_cfg_if;
     input  tx_sc,
     input  tx_sa,
     input  tx_sa_exhausted,
-    output ev_gcl_cancel,
-    output ev_gcl_error
+    output ev_gcl_cancel
   );
 
   modport secy_tx (

@@ -681,9 +681,6 @@ module ul_txsched_gcl
 
   assign cfg.gcl_pending       = pending;
   assign cfg.gcl_running       = running;
-  assign cfg.gcl_cancelled     = 1'b0;
-  assign cfg.gcl_error         = 1'b0;
-  assign cfg.ev_gcl_error      = 1'b0;
   assign cfg.gcl_oper_base     = running ? oper_base : '0;
   assign cfg.gcl_oper_cycle_ns = running ? 32'(oper_cycle) : '0;
   assign cfg.gcl_oper_len      = running ? oper_len : '0;
