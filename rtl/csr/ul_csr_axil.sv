@@ -3,36 +3,36 @@
 module ul_csr_axil
   import ul_pkg::*;
 (
-  input  logic                  clk,
-  input  logic                  rst_n,
-  // Address bits [1:0] are ignored
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  logic [CSR_ADDR_W-1:0] s_axil_awaddr,
-  input  logic                  s_axil_awvalid,
-  output logic                  s_axil_awready,
-  input  logic [CSR_DATA_W-1:0] s_axil_wdata,
-  input  logic [           3:0] s_axil_wstrb,
-  input  logic                  s_axil_wvalid,
-  output logic                  s_axil_wready,
-  output logic [           1:0] s_axil_bresp,
-  output logic                  s_axil_bvalid,
-  input  logic                  s_axil_bready,
-  input  logic [CSR_ADDR_W-1:0] s_axil_araddr,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic                  s_axil_arvalid,
-  output logic                  s_axil_arready,
-  output logic [CSR_DATA_W-1:0] s_axil_rdata,
-  output logic [           1:0] s_axil_rresp,
-  output logic                  s_axil_rvalid,
-  input  logic                  s_axil_rready,
-  output logic                  acc_start,
-  output logic                  acc_write,
-  output logic [CSR_ADDR_W-1:0] acc_addr,
-  output logic [CSR_DATA_W-1:0] acc_wdata,
-  output logic [           3:0] acc_wstrb,
-  input  logic                  acc_done,
-  input  logic [CSR_DATA_W-1:0] acc_rdata,
-  input  logic [           1:0] acc_resp
+    input  logic                  clk,
+    input  logic                  rst_n,
+    // Address bits [1:0] are ignored
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [CSR_ADDR_W-1:0] s_axil_awaddr,
+    input  logic                  s_axil_awvalid,
+    output logic                  s_axil_awready,
+    input  logic [CSR_DATA_W-1:0] s_axil_wdata,
+    input  logic [           3:0] s_axil_wstrb,
+    input  logic                  s_axil_wvalid,
+    output logic                  s_axil_wready,
+    output logic [           1:0] s_axil_bresp,
+    output logic                  s_axil_bvalid,
+    input  logic                  s_axil_bready,
+    input  logic [CSR_ADDR_W-1:0] s_axil_araddr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                  s_axil_arvalid,
+    output logic                  s_axil_arready,
+    output logic [CSR_DATA_W-1:0] s_axil_rdata,
+    output logic [           1:0] s_axil_rresp,
+    output logic                  s_axil_rvalid,
+    input  logic                  s_axil_rready,
+    output logic                  acc_start,
+    output logic                  acc_write,
+    output logic [CSR_ADDR_W-1:0] acc_addr,
+    output logic [CSR_DATA_W-1:0] acc_wdata,
+    output logic [           3:0] acc_wstrb,
+    input  logic                  acc_done,
+    input  logic [CSR_DATA_W-1:0] acc_rdata,
+    input  logic [           1:0] acc_resp
 );
 
   typedef enum logic [2:0] {

@@ -4,16 +4,16 @@ module ul_csr_cnt
   import ul_pkg::*;
   import ul_csr_pkg::*;
 (
-  input  logic                          clk,
-  input  logic                          rst_n,
-  input  logic                          acc_start,
-  input  logic                          acc_write,
-  input  logic         [CSR_ADDR_W-1:0] acc_addr,
-  output logic                          acc_hit,
-  output logic                          acc_done,
-  output logic         [CSR_DATA_W-1:0] acc_rdata,
-  output logic                          acc_error,
-         ul_cfg_if.csr                  cfg
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          acc_start,
+    input  logic                          acc_write,
+    input  logic         [CSR_ADDR_W-1:0] acc_addr,
+    output logic                          acc_hit,
+    output logic                          acc_done,
+    output logic         [CSR_DATA_W-1:0] acc_rdata,
+    output logic                          acc_error,
+           ul_cfg_if.csr                  cfg
 );
 
   localparam int unsigned CNT_ADDR_W = CNT_INDEX_W;

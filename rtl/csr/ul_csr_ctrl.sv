@@ -4,20 +4,20 @@ module ul_csr_ctrl
   import ul_pkg::*;
   import ul_csr_pkg::*;
 #(
-  parameter int unsigned SWEEP_CYCLES = 1024
+    parameter int unsigned SWEEP_CYCLES = 1024
 ) (
-  input  logic                          clk,
-  input  logic                          rst_n,
-  input  logic                          acc_start,
-  input  logic                          acc_write,
-  input  logic         [CSR_ADDR_W-1:0] acc_addr,
-  input  logic         [CSR_DATA_W-1:0] acc_wdata,
-  input  logic         [           3:0] acc_wstrb,
-  output logic                          acc_hit,
-  output logic                          acc_done,
-  output logic         [CSR_DATA_W-1:0] acc_rdata,
-  output logic                          acc_error,
-         ul_cfg_if.csr                  cfg
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          acc_start,
+    input  logic                          acc_write,
+    input  logic         [CSR_ADDR_W-1:0] acc_addr,
+    input  logic         [CSR_DATA_W-1:0] acc_wdata,
+    input  logic         [           3:0] acc_wstrb,
+    output logic                          acc_hit,
+    output logic                          acc_done,
+    output logic         [CSR_DATA_W-1:0] acc_rdata,
+    output logic                          acc_error,
+           ul_cfg_if.csr                  cfg
 );
 
   localparam int unsigned SWEEP_W = $clog2(SWEEP_CYCLES + 1);
@@ -129,23 +129,23 @@ module ul_csr_ctrl
 
   // Sequence the soft resets
   ul_csr_drain u_tx_drain (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .start(tx_start),
-    .idle (cfg.txdma_idle && cfg.txsched_idle && cfg.txmac_idle),
-    .stop (cfg.tx_stop),
-    .clear(cfg.tx_clear),
-    .busy (tx_busy)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(tx_start),
+      .idle (cfg.txdma_idle && cfg.txsched_idle && cfg.txmac_idle),
+      .stop (cfg.tx_stop),
+      .clear(cfg.tx_clear),
+      .busy (tx_busy)
   );
 
   ul_csr_drain u_rx_drain (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .start(rx_start),
-    .idle (cfg.rxdma_idle),
-    .stop (cfg.rx_stop),
-    .clear(cfg.rx_clear),
-    .busy (rx_busy)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(rx_start),
+      .idle (cfg.rxdma_idle),
+      .stop (cfg.rx_stop),
+      .clear(cfg.rx_clear),
+      .busy (rx_busy)
   );
 
   assign cfg.tx_enable = tx_enable;

@@ -1,13 +1,13 @@
 // Soft reset sequence for one direction
 
 module ul_csr_drain (
-  input  logic clk,
-  input  logic rst_n,
-  input  logic start,
-  input  logic idle,
-  output logic stop,
-  output logic clear,
-  output logic busy
+    input  logic clk,
+    input  logic rst_n,
+    input  logic start,
+    input  logic idle,
+    output logic stop,
+    output logic clear,
+    output logic busy
 );
 
   // The units see stop one cycle after it rises and report idle a cycle later

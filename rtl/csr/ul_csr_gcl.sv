@@ -4,19 +4,19 @@ module ul_csr_gcl
   import ul_pkg::*;
   import ul_csr_pkg::*;
 (
-  input  logic                          clk,
-  input  logic                          rst_n,
-  input  logic                          acc_start,
-  input  logic                          acc_write,
-  input  logic         [CSR_ADDR_W-1:0] acc_addr,
-  input  logic         [CSR_DATA_W-1:0] acc_wdata,
-  input  logic         [           3:0] acc_wstrb,
-  output logic                          acc_hit,
-  output logic                          acc_done,
-  output logic         [CSR_DATA_W-1:0] acc_rdata,
-  output logic                          acc_error,
-  output logic                          commit_refused,
-         ul_cfg_if.csr                  cfg
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          acc_start,
+    input  logic                          acc_write,
+    input  logic         [CSR_ADDR_W-1:0] acc_addr,
+    input  logic         [CSR_DATA_W-1:0] acc_wdata,
+    input  logic         [           3:0] acc_wstrb,
+    output logic                          acc_hit,
+    output logic                          acc_done,
+    output logic         [CSR_DATA_W-1:0] acc_rdata,
+    output logic                          acc_error,
+    output logic                          commit_refused,
+           ul_cfg_if.csr                  cfg
 );
 
   localparam int unsigned GATES_W = NUM_CLASSES;
@@ -258,30 +258,30 @@ module ul_csr_gcl
 
   // Software copy, read over the register port
   ul_ram_1r1w #(
-    .WIDTH(ENTRY_W),
-    .DEPTH(GCL_ENTRIES)
+      .WIDTH(ENTRY_W),
+      .DEPTH(GCL_ENTRIES)
   ) u_list_bus (
-    .clk    (clk),
-    .wr_en  (wr_en),
-    .wr_addr(wr_addr),
-    .wr_data(wr_data),
-    .rd_en  (bus_rd_en),
-    .rd_addr(entry),
-    .rd_data(bus_rd_data)
+      .clk    (clk),
+      .wr_en  (wr_en),
+      .wr_addr(wr_addr),
+      .wr_data(wr_data),
+      .rd_en  (bus_rd_en),
+      .rd_addr(entry),
+      .rd_data(bus_rd_data)
   );
 
   // Scheduler copy, read every cycle
   ul_ram_1r1w #(
-    .WIDTH(ENTRY_W),
-    .DEPTH(GCL_ENTRIES)
+      .WIDTH(ENTRY_W),
+      .DEPTH(GCL_ENTRIES)
   ) u_list_sched (
-    .clk    (clk),
-    .wr_en  (wr_en),
-    .wr_addr(wr_addr),
-    .wr_data(wr_data),
-    .rd_en  (1'b1),
-    .rd_addr(cfg.gcl_rd_index),
-    .rd_data(sched_rd_data)
+      .clk    (clk),
+      .wr_en  (wr_en),
+      .wr_addr(wr_addr),
+      .wr_data(wr_data),
+      .rd_en  (1'b1),
+      .rd_addr(cfg.gcl_rd_index),
+      .rd_data(sched_rd_data)
   );
 
   assign cfg.gcl_rd_gates    = sched_rd_data[ENTRY_W-1:INTERVAL_W];

@@ -4,23 +4,23 @@ module ul_csr_irq
   import ul_pkg::*;
   import ul_csr_pkg::*;
 (
-  input  logic                          clk,
-  input  logic                          rst_n,
-  input  logic                          acc_start,
-  input  logic                          acc_write,
-  input  logic         [CSR_ADDR_W-1:0] acc_addr,
-  input  logic         [CSR_DATA_W-1:0] acc_wdata,
-  input  logic         [           3:0] acc_wstrb,
-  output logic                          acc_hit,
-  output logic                          acc_done,
-  output logic         [CSR_DATA_W-1:0] acc_rdata,
-  output logic                          acc_error,
-         ul_cfg_if.csr                  cfg,
-  input  logic                          key_refused,
-  input  logic                          gcl_refused,
-  output logic                          irq_tx,
-  output logic                          irq_rx,
-  output logic                          irq_sys
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          acc_start,
+    input  logic                          acc_write,
+    input  logic         [CSR_ADDR_W-1:0] acc_addr,
+    input  logic         [CSR_DATA_W-1:0] acc_wdata,
+    input  logic         [           3:0] acc_wstrb,
+    output logic                          acc_hit,
+    output logic                          acc_done,
+    output logic         [CSR_DATA_W-1:0] acc_rdata,
+    output logic                          acc_error,
+           ul_cfg_if.csr                  cfg,
+    input  logic                          key_refused,
+    input  logic                          gcl_refused,
+    output logic                          irq_tx,
+    output logic                          irq_rx,
+    output logic                          irq_sys
 );
 
   localparam int unsigned TX_CAUSES = 3;

@@ -4,20 +4,20 @@ module ul_csr_phc
   import ul_pkg::*;
   import ul_csr_pkg::*;
 (
-  input  logic                            clk,
-  input  logic                            rst_n,
-  input  logic                            acc_start,
-  input  logic                            acc_write,
-  input  logic           [CSR_ADDR_W-1:0] acc_addr,
-  input  logic           [CSR_DATA_W-1:0] acc_wdata,
-  input  logic           [           3:0] acc_wstrb,
-  output logic                            acc_hit,
-  output logic                            acc_done,
-  output logic           [CSR_DATA_W-1:0] acc_rdata,
-  output logic                            acc_error,
-  output logic                            adjust_waiting,
-         ul_cfg_if.csr                    cfg,
-         ul_time_if.user                  time_bus
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            acc_start,
+    input  logic                            acc_write,
+    input  logic           [CSR_ADDR_W-1:0] acc_addr,
+    input  logic           [CSR_DATA_W-1:0] acc_wdata,
+    input  logic           [           3:0] acc_wstrb,
+    output logic                            acc_hit,
+    output logic                            acc_done,
+    output logic           [CSR_DATA_W-1:0] acc_rdata,
+    output logic                            acc_error,
+    output logic                            adjust_waiting,
+           ul_cfg_if.csr                    cfg,
+           ul_time_if.user                  time_bus
 );
 
   localparam int signed PPB_LIMIT = 1_000_000;
@@ -97,30 +97,30 @@ module ul_csr_phc
     hit        = 1'b1;
     read_value = '0;
     unique case (acc_addr)
-      REG_PHC_TIME_FRAC:   read_value = time_bus.now_ptp.frac;
-      REG_PHC_TIME_NS:     read_value = CSR_DATA_W'(snapshot_ns);
-      REG_PHC_TIME_SEC_L:  read_value = snapshot_sec[31:0];
-      REG_PHC_TIME_SEC_H:  read_value = CSR_DATA_W'(snapshot_sec[SEC_W-1:32]);
-      REG_PHC_INCR_FRAC:   read_value = incr_frac;
-      REG_PHC_INCR_NS:     read_value = CSR_DATA_W'(incr_ns);
-      REG_PHC_ADJ_PPB:     read_value = '0;
-      REG_PHC_STEP_NS:     read_value = '0;
-      REG_PHC_SLEW_NS:     read_value = '0;
-      REG_PHC_SLEW_CYCLES: read_value = slew_cycles;
-      REG_PHC_SET_FRAC:    read_value = set_frac;
-      REG_PHC_SET_NS:      read_value = CSR_DATA_W'(set_ns);
-      REG_PHC_SET_SEC_L:   read_value = set_sec[31:0];
-      REG_PHC_SET_SEC_H:   read_value = CSR_DATA_W'(set_sec[SEC_W-1:32]);
-      REG_PHC_CTRL:        read_value = CSR_DATA_W'({enables, 4'b0000});
-      REG_PHC_STATUS:      read_value = CSR_DATA_W'({per_error, cfg.phc_busy});
-      REG_PHC_CAP_STATUS:  read_value = capture_status;
+      REG_PHC_TIME_FRAC:    read_value = time_bus.now_ptp.frac;
+      REG_PHC_TIME_NS:      read_value = CSR_DATA_W'(snapshot_ns);
+      REG_PHC_TIME_SEC_L:   read_value = snapshot_sec[31:0];
+      REG_PHC_TIME_SEC_H:   read_value = CSR_DATA_W'(snapshot_sec[SEC_W-1:32]);
+      REG_PHC_INCR_FRAC:    read_value = incr_frac;
+      REG_PHC_INCR_NS:      read_value = CSR_DATA_W'(incr_ns);
+      REG_PHC_ADJ_PPB:      read_value = '0;
+      REG_PHC_STEP_NS:      read_value = '0;
+      REG_PHC_SLEW_NS:      read_value = '0;
+      REG_PHC_SLEW_CYCLES:  read_value = slew_cycles;
+      REG_PHC_SET_FRAC:     read_value = set_frac;
+      REG_PHC_SET_NS:       read_value = CSR_DATA_W'(set_ns);
+      REG_PHC_SET_SEC_L:    read_value = set_sec[31:0];
+      REG_PHC_SET_SEC_H:    read_value = CSR_DATA_W'(set_sec[SEC_W-1:32]);
+      REG_PHC_CTRL:         read_value = CSR_DATA_W'({enables, 4'b0000});
+      REG_PHC_STATUS:       read_value = CSR_DATA_W'({per_error, cfg.phc_busy});
+      REG_PHC_CAP_STATUS:   read_value = capture_status;
       REG_PHC_PPS_WIDTH_NS: read_value = CSR_DATA_W'(pps_width_ns);
-      REG_PHC_CAP0_NS:     read_value = CSR_DATA_W'(cfg.phc_capture[0].ns);
-      REG_PHC_CAP0_SEC_L:  read_value = cfg.phc_capture[0].sec[31:0];
-      REG_PHC_CAP0_SEC_H:  read_value = CSR_DATA_W'(cfg.phc_capture[0].sec[SEC_W-1:32]);
-      REG_PHC_CAP1_NS:     read_value = CSR_DATA_W'(cfg.phc_capture[1].ns);
-      REG_PHC_CAP1_SEC_L:  read_value = cfg.phc_capture[1].sec[31:0];
-      REG_PHC_CAP1_SEC_H:  read_value = CSR_DATA_W'(cfg.phc_capture[1].sec[SEC_W-1:32]);
+      REG_PHC_CAP0_NS:      read_value = CSR_DATA_W'(cfg.phc_capture[0].ns);
+      REG_PHC_CAP0_SEC_L:   read_value = cfg.phc_capture[0].sec[31:0];
+      REG_PHC_CAP0_SEC_H:   read_value = CSR_DATA_W'(cfg.phc_capture[0].sec[SEC_W-1:32]);
+      REG_PHC_CAP1_NS:      read_value = CSR_DATA_W'(cfg.phc_capture[1].ns);
+      REG_PHC_CAP1_SEC_L:   read_value = cfg.phc_capture[1].sec[31:0];
+      REG_PHC_CAP1_SEC_H:   read_value = CSR_DATA_W'(cfg.phc_capture[1].sec[SEC_W-1:32]);
       default: begin
         hit        = periodic_hit;
         read_value = periodic_value;
@@ -162,8 +162,7 @@ module ul_csr_phc
   end
 
   // Keep the increment within the ADJ_PPB range
-  assign incr_frac_bad = ({incr_ns, merged} < INCR_LOWEST)
-      || ({incr_ns, merged} > INCR_HIGHEST);
+  assign incr_frac_bad = ({incr_ns, merged} < INCR_LOWEST) || ({incr_ns, merged} > INCR_HIGHEST);
   assign incr_ns_bad = ({merged[INCR_NS_W-1:0], incr_frac} < INCR_LOWEST)
       || ({merged[INCR_NS_W-1:0], incr_frac} > INCR_HIGHEST);
 
@@ -214,14 +213,14 @@ module ul_csr_phc
       pps_width_ns  <= PPS_WIDTH_RESET;
     end else if (write_now && !refuse) begin
       unique case (acc_addr)
-        REG_PHC_INCR_FRAC:   incr_frac <= merged;
-        REG_PHC_INCR_NS:     incr_ns <= merged[INCR_NS_W-1:0];
-        REG_PHC_SLEW_CYCLES: slew_cycles <= merged;
-        REG_PHC_SET_FRAC:    set_frac <= merged;
-        REG_PHC_SET_NS:      set_ns <= merged[NS_W-1:0];
-        REG_PHC_SET_SEC_L:   set_sec[31:0] <= merged;
-        REG_PHC_SET_SEC_H:   set_sec[SEC_W-1:32] <= merged[SEC_W-33:0];
-        REG_PHC_CTRL:        enables <= merged[ENABLE_MSB:ENABLE_LSB];
+        REG_PHC_INCR_FRAC:    incr_frac <= merged;
+        REG_PHC_INCR_NS:      incr_ns <= merged[INCR_NS_W-1:0];
+        REG_PHC_SLEW_CYCLES:  slew_cycles <= merged;
+        REG_PHC_SET_FRAC:     set_frac <= merged;
+        REG_PHC_SET_NS:       set_ns <= merged[NS_W-1:0];
+        REG_PHC_SET_SEC_L:    set_sec[31:0] <= merged;
+        REG_PHC_SET_SEC_H:    set_sec[SEC_W-1:32] <= merged[SEC_W-33:0];
+        REG_PHC_CTRL:         enables <= merged[ENABLE_MSB:ENABLE_LSB];
         REG_PHC_PPS_WIDTH_NS: pps_width_ns <= merged[NS_W-1:0];
         default: begin
           if (periodic_hit) begin
@@ -296,9 +295,13 @@ module ul_csr_phc
   end
 
   assign cfg.phc_slew_cycles = slew_cycles;
-  assign cfg.phc_set_time    = '{sec: set_sec, ns: set_ns, frac: set_frac};
-  assign cfg.phc_ctrl        = {enables[ENABLE_W-1:ENABLE_W-PERIODIC] & ~per_bad,
-                                enables[ENABLE_W-PERIODIC-1:0], 3'b000, cfg.phc_wr_set};
+  assign cfg.phc_set_time = '{sec: set_sec, ns: set_ns, frac: set_frac};
+  assign cfg.phc_ctrl = {
+    enables[ENABLE_W-1:ENABLE_W-PERIODIC] & ~per_bad,
+    enables[ENABLE_W-PERIODIC-1:0],
+    3'b000,
+    cfg.phc_wr_set
+  };
   assign cfg.phc_pps_width_ns = pps_width_ns;
 
   for (genvar p = 0; p < PERIODIC; p++) begin : g_periodic

@@ -62,47 +62,47 @@ module ul_csr_sa
   localparam rx_sa_t RX_SA_RESET = '0;
 
   // Shadow copies and dirty marks
-  tx_sc_t                     tx_sc_shadow        [TX_SCS];
-  sa_entry_t                  tx_sa_shadow        [TX_SAS];
-  rx_sc_t                     rx_sc_shadow        [RX_SCS];
-  sa_entry_t                  rx_sa_shadow        [RX_SAS];
-  logic         [ TX_SCS-1:0] tx_sc_dirty;
-  logic         [ TX_SAS-1:0] tx_sa_dirty;
-  logic         [ RX_SCS-1:0] rx_sc_dirty;
-  logic         [ RX_SAS-1:0] rx_sa_dirty;
+  tx_sc_t                  tx_sc_shadow        [TX_SCS];
+  sa_entry_t               tx_sa_shadow        [TX_SAS];
+  rx_sc_t                  rx_sc_shadow        [RX_SCS];
+  sa_entry_t               rx_sa_shadow        [RX_SAS];
+  logic      [ TX_SCS-1:0] tx_sc_dirty;
+  logic      [ TX_SAS-1:0] tx_sa_dirty;
+  logic      [ RX_SCS-1:0] rx_sc_dirty;
+  logic      [ RX_SAS-1:0] rx_sa_dirty;
 
   // Active copies
-  tx_sc_t                     tx_sc_active        [TX_SCS];
-  tx_sa_t                     tx_sa_active        [TX_SAS];
-  rx_sc_t                     rx_sc_active        [RX_SCS];
-  rx_sa_t                     rx_sa_active        [RX_SAS];
+  tx_sc_t                  tx_sc_active        [TX_SCS];
+  tx_sa_t                  tx_sa_active        [TX_SAS];
+  rx_sc_t                  rx_sc_active        [RX_SCS];
+  rx_sa_t                  rx_sa_active        [RX_SAS];
 
   // Other SecY controls
-  validate_e                  validate_frames;
-  logic                       replay_protect;
-  logic         [       31:0] replay_window;
-  logic                       commit_refused;
+  validate_e               validate_frames;
+  logic                    replay_protect;
+  logic      [       31:0] replay_window;
+  logic                    commit_refused;
 
   // Decoded access
-  logic                       in_tx_sc;
-  logic                       in_tx_sa;
-  logic                       in_rx_sc;
-  logic                       in_rx_sa;
-  logic         [TX_SC_W-1:0] tx_sc_index;
-  logic         [RX_SC_W-1:0] rx_sc_index;
-  logic         [TX_SA_W-1:0] tx_sa_index;
-  logic         [RX_SA_W-1:0] rx_sa_index;
-  logic         [        3:0] sc_word;
-  word_t                      read_value;
-  word_t                      merged;
-  logic                       hit;
-  logic                       refuse;
-  logic                       write_now;
-  logic                       commit_request;
-  logic                       commit_blocked;
-  logic                       commit_now;
-  logic         [ TX_SAS-1:0] tx_sa_in_use_shadow;
-  logic         [ RX_SAS-1:0] rx_sa_in_use_shadow;
+  logic                    in_tx_sc;
+  logic                    in_tx_sa;
+  logic                    in_rx_sc;
+  logic                    in_rx_sa;
+  logic      [TX_SC_W-1:0] tx_sc_index;
+  logic      [RX_SC_W-1:0] rx_sc_index;
+  logic      [TX_SA_W-1:0] tx_sa_index;
+  logic      [RX_SA_W-1:0] rx_sa_index;
+  logic      [        3:0] sc_word;
+  word_t                   read_value;
+  word_t                   merged;
+  logic                    hit;
+  logic                    refuse;
+  logic                    write_now;
+  logic                    commit_request;
+  logic                    commit_blocked;
+  logic                    commit_now;
+  logic      [ TX_SAS-1:0] tx_sa_in_use_shadow;
+  logic      [ RX_SAS-1:0] rx_sa_in_use_shadow;
 
   assign in_tx_sc    = (acc_addr >= REG_TX_SC_TABLE) && (acc_addr < TX_SC_END);
   assign in_tx_sa    = (acc_addr >= REG_TX_SA_TABLE) && (acc_addr < TX_SA_END);
@@ -212,10 +212,10 @@ module ul_csr_sa
       tx_sa_shadow <= '{default: SA_RESET};
       rx_sc_shadow <= '{default: RX_SC_RESET};
       rx_sa_shadow <= '{default: SA_RESET};
-      tx_sc_dirty <= '0;
-      tx_sa_dirty <= '0;
-      rx_sc_dirty <= '0;
-      rx_sa_dirty <= '0;
+      tx_sc_dirty  <= '0;
+      tx_sa_dirty  <= '0;
+      rx_sc_dirty  <= '0;
+      rx_sa_dirty  <= '0;
     end else if (commit_now) begin
       tx_sc_dirty <= '0;
       tx_sa_dirty <= '0;

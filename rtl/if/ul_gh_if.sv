@@ -4,45 +4,45 @@ interface ul_gh_if;
   import ul_pkg::*;
 
   // Padded AAD and ciphertext blocks; the last one is multiplied by H squared
-  logic           valid;
-  logic           ctx;
-  logic [127:0]   data;
-  logic           first;
-  logic           last;
-  logic [13:0]    len_a_bits;
-  logic [13:0]    len_c_bits;
-  logic           ready;
+  logic         valid;
+  logic         ctx;
+  logic [127:0] data;
+  logic         first;
+  logic         last;
+  logic [ 13:0] len_a_bits;
+  logic [ 13:0] len_c_bits;
+  logic         ready;
 
   // Tag (GHASH xor E(J0)), GH_TAG_LATENCY cycles after the last block
-  logic           tag_valid;
-  logic           tag_ctx;
-  logic [127:0]   tag;
+  logic         tag_valid;
+  logic         tag_ctx;
+  logic [127:0] tag;
 
-  modport client (
-    output valid,
-    output ctx,
-    output data,
-    output first,
-    output last,
-    output len_a_bits,
-    output len_c_bits,
-    input  ready,
-    input  tag_valid,
-    input  tag_ctx,
-    input  tag
+  modport client(
+      output valid,
+      output ctx,
+      output data,
+      output first,
+      output last,
+      output len_a_bits,
+      output len_c_bits,
+      input ready,
+      input tag_valid,
+      input tag_ctx,
+      input tag
   );
 
-  modport engine (
-    input  valid,
-    input  ctx,
-    input  data,
-    input  first,
-    input  last,
-    input  len_a_bits,
-    input  len_c_bits,
-    output ready,
-    output tag_valid,
-    output tag_ctx,
-    output tag
+  modport engine(
+      input valid,
+      input ctx,
+      input data,
+      input first,
+      input last,
+      input len_a_bits,
+      input len_c_bits,
+      output ready,
+      output tag_valid,
+      output tag_ctx,
+      output tag
   );
 endinterface

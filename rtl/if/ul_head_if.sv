@@ -3,30 +3,30 @@
 interface ul_head_if;
   import ul_pkg::*;
 
-  logic [NUM_CLASSES-1:0]  head_valid;
-  tx_head_t                head [NUM_CLASSES];
+  logic     [NUM_CLASSES-1:0] head_valid;
+  tx_head_t                   head        [NUM_CLASSES];
 
   // One command per cycle; the class's head_valid drops in the next cycle
-  logic                    cmd_valid;
-  logic [CLASS_W-1:0]      cmd_class;
-  logic                    cmd_release;
-  logic                    cmd_lane4;
+  logic                       cmd_valid;
+  logic     [    CLASS_W-1:0] cmd_class;
+  logic                       cmd_release;
+  logic                       cmd_lane4;
 
-  modport buffer (
-    output head_valid,
-    output head,
-    input  cmd_valid,
-    input  cmd_class,
-    input  cmd_release,
-    input  cmd_lane4
+  modport buffer(
+      output head_valid,
+      output head,
+      input cmd_valid,
+      input cmd_class,
+      input cmd_release,
+      input cmd_lane4
   );
 
-  modport sched (
-    input  head_valid,
-    input  head,
-    output cmd_valid,
-    output cmd_class,
-    output cmd_release,
-    output cmd_lane4
+  modport sched(
+      input head_valid,
+      input head,
+      output cmd_valid,
+      output cmd_class,
+      output cmd_release,
+      output cmd_lane4
   );
 endinterface

@@ -3,16 +3,10 @@
 interface ul_sfd_if;
   import ul_pkg::*;
 
-  logic       valid;
-  ptp_time_t  timestamp;
+  logic      valid;
+  ptp_time_t timestamp;
 
-  modport mac (
-    output valid,
-    output timestamp
-  );
+  modport mac(output valid, output timestamp);
 
-  modport sched (
-    input valid,
-    input timestamp
-  );
+  modport sched(input valid, input timestamp);
 endinterface

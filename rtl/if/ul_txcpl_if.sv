@@ -3,25 +3,13 @@
 interface ul_txcpl_if;
   import ul_pkg::*;
 
-  logic     valid;
-  tx_cpl_t  rec;
-  logic     ready;
+  logic    valid;
+  tx_cpl_t rec;
+  logic    ready;
 
-  modport sched (
-    output valid,
-    output rec,
-    input  ready
-  );
+  modport sched(output valid, output rec, input ready);
 
-  modport dma (
-    input  valid,
-    input  rec,
-    output ready
-  );
+  modport dma(input valid, input rec, output ready);
 
-  modport monitor (
-    input  valid,
-    input  rec,
-    input  ready
-  );
+  modport monitor(input valid, input rec, input ready);
 endinterface

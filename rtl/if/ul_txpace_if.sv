@@ -5,13 +5,7 @@ interface ul_txpace_if;
   logic [2:0] phase;
   logic       word_en;
 
-  modport mac (
-    output phase,
-    output word_en
-  );
+  modport mac(output phase, output word_en);
 
-  modport user (
-    input phase,
-    input word_en
-  );
+  modport user(input phase, input word_en);
 endinterface

@@ -4,38 +4,38 @@ interface ul_txs_if;
   import ul_pkg::*;
 
   // Word timing is fixed relative to the release; the FCS is added by ul_txmac
-  logic               valid;
-  logic [63:0]        data;
-  logic [3:0]         nbytes;
-  logic               first;
-  logic               last;
+  logic        valid;
+  logic [63:0] data;
+  logic [ 3:0] nbytes;
+  logic        first;
+  logic        last;
 
   // Preamble slot, one word slot ahead of first, with the start lane
-  logic               start;
-  logic               lane4;
+  logic        start;
+  logic        lane4;
 
   // A released frame has not yet left ul_secy_tx
-  logic               busy;
+  logic        busy;
 
-  modport secy (
-    output valid,
-    output data,
-    output nbytes,
-    output first,
-    output last,
-    output start,
-    output lane4,
-    output busy
+  modport secy(
+      output valid,
+      output data,
+      output nbytes,
+      output first,
+      output last,
+      output start,
+      output lane4,
+      output busy
   );
 
-  modport mac (
-    input valid,
-    input data,
-    input nbytes,
-    input first,
-    input last,
-    input start,
-    input lane4,
-    input busy
+  modport mac(
+      input valid,
+      input data,
+      input nbytes,
+      input first,
+      input last,
+      input start,
+      input lane4,
+      input busy
   );
 endinterface

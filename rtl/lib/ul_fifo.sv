@@ -44,8 +44,8 @@ module ul_fifo #(
     end
   end
 
-  assign push      = in_valid && in_ready;
-  assign pop       = out_valid && out_ready;
+  assign push = in_valid && in_ready;
+  assign pop  = out_valid && out_ready;
 
   // Advance pointers and level
   always_ff @(posedge clk) begin

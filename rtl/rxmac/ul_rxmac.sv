@@ -3,14 +3,14 @@
 module ul_rxmac
   import ul_pkg::*;
 (
-  input  logic                    clk,
-  input  logic                    rst_n,
-  ul_cfg_if.rxmac                 cfg,
-  ul_time_if.user                 time_bus,
-  input  logic [63:0]             xgmii_rxd,
-  input  logic [7:0]              xgmii_rxc,
-  input  logic                    xgmii_rx_valid,
-  ul_rxs_if.mac                   rx_stream
+    input logic                  clk,
+    input logic                  rst_n,
+          ul_cfg_if.rxmac        cfg,
+          ul_time_if.user        time_bus,
+    input logic           [63:0] xgmii_rxd,
+    input logic           [ 7:0] xgmii_rxc,
+    input logic                  xgmii_rx_valid,
+          ul_rxs_if.mac          rx_stream
 );
 
   localparam int unsigned LANES = WORD_BYTES;
@@ -32,14 +32,14 @@ module ul_rxmac
   } rx_state_e;
 
   // Capture pins, time and byte time in one register
-  logic              accept;
-  logic              in_valid;
-  logic [63:0]       in_data;
-  logic [7:0]        in_ctrl;
-  ptp_time_t         in_time;
-  logic [INCR_W-1:0] in_byte_time;
-  logic [INCR_W+2:0] incr_times_five;
-  logic [INCR_W-1:0] byte_time;
+  logic                   accept;
+  logic                   in_valid;
+  logic      [      63:0] in_data;
+  logic      [       7:0] in_ctrl;
+  ptp_time_t              in_time;
+  logic      [INCR_W-1:0] in_byte_time;
+  logic      [INCR_W+2:0] incr_times_five;
+  logic      [INCR_W-1:0] byte_time;
 
   assign accept = cfg.rx_enable && !cfg.rx_clear && !cfg.sweep_busy;
   assign incr_times_five = (INCR_W + 3)'(time_bus.now_incr) + ((INCR_W + 3)'(time_bus.now_incr) << 2);
@@ -61,7 +61,7 @@ module ul_rxmac
   end
 
   // Classify the lanes of the captured word
-  logic [7:0] lane_byte [LANES];
+  logic [7:0] lane_byte      [LANES];
   logic [3:0] data_bytes;
   logic       has_ctrl;
   logic       good_terminate;
@@ -114,35 +114,35 @@ module ul_rxmac
                          lane_byte[3] == SFD_BYTE;
 
   // Frame state and DA alignment
-  rx_state_e          state;
-  logic               offset4;
-  logic               first_pending;
-  logic [31:0]        carry_bytes;
-  logic [COUNT_W-1:0] byte_count;
-  logic               tail_pending;
-  logic [31:0]        tail_bytes;
-  logic [3:0]         tail_count;
-  logic               tail_code_error;
+  rx_state_e               state;
+  logic                    offset4;
+  logic                    first_pending;
+  logic      [       31:0] carry_bytes;
+  logic      [COUNT_W-1:0] byte_count;
+  logic                    tail_pending;
+  logic      [       31:0] tail_bytes;
+  logic      [        3:0] tail_count;
+  logic                    tail_code_error;
 
-  logic               asm_valid;
-  logic [63:0]        asm_data;
-  logic [3:0]         asm_nbytes;
-  logic               asm_first;
-  logic               asm_last;
-  logic               asm_code_error;
-  logic               asm_truncated;
+  logic                    asm_valid;
+  logic      [       63:0] asm_data;
+  logic      [        3:0] asm_nbytes;
+  logic                    asm_first;
+  logic                    asm_last;
+  logic                    asm_code_error;
+  logic                    asm_truncated;
 
-  logic               sfd_valid;
-  logic               sfd_lane7;
+  logic                    sfd_valid;
+  logic                    sfd_lane7;
 
   // The timestamp starts from the captured word so it is ready with the DA word
   assign sfd_valid = in_valid && accept &&
                      ((state == RX_IDLE && start_lane0) || (state == RX_PREAMBLE && preamble_tail));
   assign sfd_lane7 = state == RX_IDLE;
 
-  logic               frame_end;
-  logic               frame_truncate;
-  logic [3:0]         total_bytes;
+  logic       frame_end;
+  logic       frame_truncate;
+  logic [3:0] total_bytes;
 
   assign frame_end = has_ctrl;
   assign total_bytes = offset4 ? 4'd4 + data_bytes : data_bytes;
@@ -249,11 +249,11 @@ module ul_rxmac
                 tail_code_error <= !good_terminate;
               end else begin
                 asm_nbytes <= total_bytes;
-                asm_last <= 1'b1;
+                asm_last   <= 1'b1;
               end
             end else begin
               asm_nbytes <= 4'd8;
-              asm_last <= 1'b0;
+              asm_last   <= 1'b0;
             end
           end
 
@@ -268,36 +268,36 @@ module ul_rxmac
   end
 
   // Timestamp the SFD word
-  logic              ts_valid;
-  ptp_time_t         ts;
+  logic      ts_valid;
+  ptp_time_t ts;
 
   ul_rxmac_ts u_ts (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .sfd_valid     (sfd_valid),
-    .sfd_lane7     (sfd_lane7),
-    .sfd_time      (in_time),
-    .sfd_byte_time (in_byte_time),
-    .ts_valid      (ts_valid),
-    .ts            (ts)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .sfd_valid    (sfd_valid),
+      .sfd_lane7    (sfd_lane7),
+      .sfd_time     (in_time),
+      .sfd_byte_time(in_byte_time),
+      .ts_valid     (ts_valid),
+      .ts           (ts)
   );
 
   // Strip the FCS and check it
   ul_rxmac_strip u_strip (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .clear          (cfg.rx_clear),
-    .max_frame      (cfg.max_frame),
-    .in_valid       (asm_valid),
-    .in_data        (asm_data),
-    .in_nbytes      (asm_nbytes),
-    .in_first       (asm_first),
-    .in_last        (asm_last),
-    .in_code_error  (asm_code_error),
-    .in_truncated   (asm_truncated),
-    .ts_valid       (ts_valid),
-    .ts             (ts),
-    .rx_stream      (rx_stream)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (cfg.rx_clear),
+      .max_frame    (cfg.max_frame),
+      .in_valid     (asm_valid),
+      .in_data      (asm_data),
+      .in_nbytes    (asm_nbytes),
+      .in_first     (asm_first),
+      .in_last      (asm_last),
+      .in_code_error(asm_code_error),
+      .in_truncated (asm_truncated),
+      .ts_valid     (ts_valid),
+      .ts           (ts),
+      .rx_stream    (rx_stream)
   );
 
 endmodule

@@ -3,20 +3,20 @@
 module ul_rxmac_strip
   import ul_pkg::*;
 (
-  input  logic        clk,
-  input  logic        rst_n,
-  input  logic        clear,
-  input  logic [15:0] max_frame,
-  input  logic        in_valid,
-  input  logic [63:0] in_data,
-  input  logic [3:0]  in_nbytes,
-  input  logic        in_first,
-  input  logic        in_last,
-  input  logic        in_code_error,
-  input  logic        in_truncated,
-  input  logic        ts_valid,
-  input  ptp_time_t   ts,
-  ul_rxs_if.mac       rx_stream
+    input logic                clk,
+    input logic                rst_n,
+    input logic                clear,
+    input logic         [15:0] max_frame,
+    input logic                in_valid,
+    input logic         [63:0] in_data,
+    input logic         [ 3:0] in_nbytes,
+    input logic                in_first,
+    input logic                in_last,
+    input logic                in_code_error,
+    input logic                in_truncated,
+    input logic                ts_valid,
+    input ptp_time_t           ts,
+          ul_rxs_if.mac        rx_stream
 );
 
   localparam logic [31:0] CRC_INIT = 32'hFFFF_FFFF;
@@ -25,28 +25,28 @@ module ul_rxmac_strip
   localparam logic [COUNT_W-1:0] RUNT_TOTAL = COUNT_W'(FRAME_MIN + FCS_BYTES);
 
   // Running CRC over every byte, FCS included
-  logic [31:0]        crc_run;
-  logic [31:0]        crc_base;
-  logic [31:0]        crc_word;
-  logic [31:0]        crc_next;
+  logic [       31:0] crc_run;
+  logic [       31:0] crc_base;
+  logic [       31:0] crc_word;
+  logic [       31:0] crc_next;
   logic [COUNT_W-1:0] count_run;
   logic [COUNT_W-1:0] count_next;
 
-  assign crc_base = in_first ? CRC_INIT : crc_run;
+  assign crc_base   = in_first ? CRC_INIT : crc_run;
   assign count_next = (in_first ? '0 : count_run) + COUNT_W'(in_nbytes);
 
   ul_crc32_64 u_crc (
-    .crc_in  (crc_base),
-    .data    (in_data),
-    .nbytes  (in_nbytes),
-    .crc_out (crc_word)
+      .crc_in (crc_base),
+      .data   (in_data),
+      .nbytes (in_nbytes),
+      .crc_out(crc_word)
   );
 
   assign crc_next = in_nbytes == 4'd0 ? crc_base : crc_word;
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      crc_run <= crc_next;
+      crc_run   <= crc_next;
       count_run <= count_next;
     end
   end
@@ -60,20 +60,20 @@ module ul_rxmac_strip
                    count_next - COUNT_W'(FCS_BYTES) > max_frame;
 
   // Hold one word back until the FCS position is known
-  logic        hold_valid;
-  logic [63:0] hold_data;
-  logic        hold_first;
+  logic             hold_valid;
+  logic      [63:0] hold_data;
+  logic             hold_first;
 
-  logic        pend_valid;
-  logic [63:0] pend_data;
-  logic [3:0]  pend_nbytes;
-  logic        pend_first;
-  logic        pend_fcs_error;
-  logic        pend_len_error;
-  logic        pend_code_error;
+  logic             pend_valid;
+  logic      [63:0] pend_data;
+  logic      [ 3:0] pend_nbytes;
+  logic             pend_first;
+  logic             pend_fcs_error;
+  logic             pend_len_error;
+  logic             pend_code_error;
 
-  ptp_time_t   ts_hold;
-  ptp_time_t   ts_now;
+  ptp_time_t        ts_hold;
+  ptp_time_t        ts_now;
 
   assign ts_now = ts_valid ? ts : ts_hold;
 
@@ -110,14 +110,14 @@ module ul_rxmac_strip
       if (in_valid) begin
         if (!in_last) begin
           hold_valid <= 1'b1;
-          hold_data <= in_data;
+          hold_data  <= in_data;
           hold_first <= in_first;
           if (hold_valid) begin
-            rx_stream.valid <= 1'b1;
-            rx_stream.data <= hold_data;
+            rx_stream.valid  <= 1'b1;
+            rx_stream.data   <= hold_data;
             rx_stream.nbytes <= 4'd8;
-            rx_stream.first <= hold_first;
-            rx_stream.last <= 1'b0;
+            rx_stream.first  <= hold_first;
+            rx_stream.last   <= 1'b0;
             if (hold_first) begin
               rx_stream.timestamp <= ts_now;
             end
@@ -129,23 +129,23 @@ module ul_rxmac_strip
           pend_code_error <= in_code_error;
           if (!hold_valid) begin
             // A frame of one word is a runt; pass one byte so it gets a record
-            pend_valid <= 1'b1;
-            pend_data <= in_data;
+            pend_valid  <= 1'b1;
+            pend_data   <= in_data;
             pend_nbytes <= in_nbytes > 4'd4 ? in_nbytes - 4'd4 : 4'd1;
-            pend_first <= in_first;
+            pend_first  <= in_first;
           end else if (in_nbytes > 4'd4) begin
-            rx_stream.valid <= 1'b1;
-            rx_stream.data <= hold_data;
+            rx_stream.valid  <= 1'b1;
+            rx_stream.data   <= hold_data;
             rx_stream.nbytes <= 4'd8;
-            rx_stream.first <= hold_first;
-            rx_stream.last <= 1'b0;
+            rx_stream.first  <= hold_first;
+            rx_stream.last   <= 1'b0;
             if (hold_first) begin
               rx_stream.timestamp <= ts_now;
             end
-            pend_valid <= 1'b1;
-            pend_data <= in_data;
+            pend_valid  <= 1'b1;
+            pend_data   <= in_data;
             pend_nbytes <= in_nbytes - 4'd4;
-            pend_first <= 1'b0;
+            pend_first  <= 1'b0;
           end else begin
             rx_stream.valid <= 1'b1;
             rx_stream.data <= hold_data;

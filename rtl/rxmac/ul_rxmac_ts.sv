@@ -3,14 +3,14 @@
 module ul_rxmac_ts
   import ul_pkg::*;
 (
-  input  logic              clk,
-  input  logic              rst_n,
-  input  logic              sfd_valid,
-  input  logic              sfd_lane7,
-  input  ptp_time_t         sfd_time,
-  input  logic [INCR_W-1:0] sfd_byte_time,
-  output logic              ts_valid,
-  output ptp_time_t         ts
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   sfd_valid,
+    input  logic                   sfd_lane7,
+    input  ptp_time_t              sfd_time,
+    input  logic      [INCR_W-1:0] sfd_byte_time,
+    output logic                   ts_valid,
+    output ptp_time_t              ts
 );
 
   localparam int unsigned OFFSET_W = INCR_W + 3;
@@ -18,10 +18,10 @@ module ul_rxmac_ts
   localparam logic [NS_W:0] NS_WRAP_MINUS_ONE = (NS_W + 1)'(999_999_999);
 
   // Stage 1: lane offset
-  logic                  offset_valid;
-  ptp_time_t             offset_time;
-  logic [OFFSET_W-1:0]   offset;
-  logic [OFFSET_W-1:0]   byte_time_wide;
+  logic                     offset_valid;
+  ptp_time_t                offset_time;
+  logic      [OFFSET_W-1:0] offset;
+  logic      [OFFSET_W-1:0] byte_time_wide;
 
   assign byte_time_wide = OFFSET_W'(sfd_byte_time);
 
@@ -45,18 +45,18 @@ module ul_rxmac_ts
   end
 
   // Stage 2: fraction sum, nanosecond sum without the carry
-  logic                  sum_valid;
-  logic [SEC_W-1:0]      sum_sec;
-  logic [FRAC_W-1:0]     sum_frac;
-  logic                  sum_carry;
-  logic [NS_W:0]         sum_ns;
-  logic                  sum_wrap;
-  logic                  sum_wrap_carry;
-  logic [FRAC_W:0]       frac_total;
-  logic [NS_W:0]         ns_total;
+  logic              sum_valid;
+  logic [ SEC_W-1:0] sum_sec;
+  logic [FRAC_W-1:0] sum_frac;
+  logic              sum_carry;
+  logic [    NS_W:0] sum_ns;
+  logic              sum_wrap;
+  logic              sum_wrap_carry;
+  logic [  FRAC_W:0] frac_total;
+  logic [    NS_W:0] ns_total;
 
   assign frac_total = {1'b0, offset_time.frac} + {1'b0, offset[FRAC_W-1:0]};
-  assign ns_total = (NS_W + 1)'(offset_time.ns) + (NS_W + 1)'(offset[OFFSET_W-1:FRAC_W]);
+  assign ns_total   = (NS_W + 1)'(offset_time.ns) + (NS_W + 1)'(offset[OFFSET_W-1:FRAC_W]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -78,8 +78,8 @@ module ul_rxmac_ts
   end
 
   // Stage 3: carry into nanoseconds and seconds
-  logic              wrap;
-  logic [NS_W:0]     ns_carried;
+  logic          wrap;
+  logic [NS_W:0] ns_carried;
 
   assign wrap = sum_carry ? sum_wrap_carry : sum_wrap;
   assign ns_carried = sum_ns + (NS_W + 1)'(sum_carry);
@@ -96,10 +96,10 @@ module ul_rxmac_ts
     if (sum_valid) begin
       ts.frac <= sum_frac;
       if (wrap) begin
-        ts.ns <= NS_W'(ns_carried - (NS_W + 1)'(NS_PER_SEC));
+        ts.ns  <= NS_W'(ns_carried - (NS_W + 1)'(NS_PER_SEC));
         ts.sec <= sum_sec + SEC_W'(1);
       end else begin
-        ts.ns <= NS_W'(ns_carried);
+        ts.ns  <= NS_W'(ns_carried);
         ts.sec <= sum_sec;
       end
     end

@@ -4,14 +4,14 @@ module ul_secy_rx
   import ul_pkg::*;
   import ul_secy_rx_pkg::*;
 (
-  input  logic                    clk,
-  input  logic                    rst_n,
-  ul_cfg_if.secy_rx               cfg,
-  ul_cfg_if.counters              counters,
-  ul_rxs_if.secy                  rx_stream,
-  ul_ks_if.client                 ks,
-  ul_gh_if.client                 gh,
-  ul_rxbuf_if.secy                rx_buffer
+    input logic              clk,
+    input logic              rst_n,
+          ul_cfg_if.secy_rx  cfg,
+          ul_cfg_if.counters counters,
+          ul_rxs_if.secy     rx_stream,
+          ul_ks_if.client    ks,
+          ul_gh_if.client    gh,
+          ul_rxbuf_if.secy   rx_buffer
 );
 
   localparam int unsigned WORD_DEPTH = 64;
@@ -27,77 +27,77 @@ module ul_secy_rx
   assign clear = cfg.rx_clear;
 
   // Frame table, one entry per frame between admission and commit
-  logic [SEQ_W-1:0]  head_seq;
-  logic [SEQ_W:0]    frame_count;
-  logic [FRAMES-1:0] entry_parsed;
-  logic [FRAMES-1:0] entry_done;
-  logic [FRAMES-1:0] entry_result;
-  logic [FRAMES-1:0] entry_stale;
-  parse_t            entry_parse [FRAMES];
-  tail_t             entry_tail [FRAMES];
-  result_t           entry_result_data [FRAMES];
-  ptp_time_t         entry_timestamp [FRAMES];
-  logic [SEQ_W-1:0]  last_seq;
-  logic              table_empty;
+  logic      [ SEQ_W-1:0] head_seq;
+  logic      [   SEQ_W:0] frame_count;
+  logic      [FRAMES-1:0] entry_parsed;
+  logic      [FRAMES-1:0] entry_done;
+  logic      [FRAMES-1:0] entry_result;
+  logic      [FRAMES-1:0] entry_stale;
+  parse_t                 entry_parse      [FRAMES];
+  tail_t                  entry_tail       [FRAMES];
+  result_t                entry_result_data[FRAMES];
+  ptp_time_t              entry_timestamp  [FRAMES];
+  logic      [ SEQ_W-1:0] last_seq;
+  logic                   table_empty;
 
   assign table_empty = frame_count == '0;
   assign last_seq = head_seq + SEQ_W'(frame_count) - SEQ_W'(1);
 
   // Parse
-  logic                    admit;
-  logic [SEQ_W-1:0]        admit_seq;
-  ptp_time_t               admit_timestamp;
-  logic                    parse_valid;
-  logic [SEQ_W-1:0]        parse_seq;
-  parse_t                  parse;
-  logic                    tail_valid;
-  logic [SEQ_W-1:0]        tail_seq;
-  tail_t                   tail;
-  logic                    arrive_active;
-  logic [SEQ_W-1:0]        arrive_seq;
-  logic [WORD_INDEX_W-1:0] arrive_words;
-  logic [SA_INDEX_W-1:0]   parse_pn_index;
-  logic [63:0]             parse_pn_value;
-  logic                    room;
-  logic                    overrun;
-  logic                    word_push;
-  word_t                   word_in;
+  logic                         admit;
+  logic      [       SEQ_W-1:0] admit_seq;
+  ptp_time_t                    admit_timestamp;
+  logic                         parse_valid;
+  logic      [       SEQ_W-1:0] parse_seq;
+  parse_t                       parse;
+  logic                         tail_valid;
+  logic      [       SEQ_W-1:0] tail_seq;
+  tail_t                        tail;
+  logic                         arrive_active;
+  logic      [       SEQ_W-1:0] arrive_seq;
+  logic      [WORD_INDEX_W-1:0] arrive_words;
+  logic      [  SA_INDEX_W-1:0] parse_pn_index;
+  logic      [            63:0] parse_pn_value;
+  logic                         room;
+  logic                         overrun;
+  logic                         word_push;
+  word_t                        word_in;
 
   ul_secy_rx_parse u_parse (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .clear           (clear),
-    .rx_sc           (cfg.rx_sc),
-    .rx_sa           (cfg.rx_sa),
-    .validate_frames (cfg.validate_frames),
-    .replay_window   (cfg.replay_window),
-    .pn_rd_index     (parse_pn_index),
-    .pn_rd_value     (parse_pn_value),
-    .in_valid        (rx_stream.valid),
-    .in_data         (rx_stream.data),
-    .in_nbytes       (rx_stream.nbytes),
-    .in_first        (rx_stream.first),
-    .in_last         (rx_stream.last),
-    .in_timestamp    (rx_stream.timestamp),
-    .in_fcs_error    (rx_stream.fcs_error),
-    .in_len_error    (rx_stream.len_error),
-    .in_code_error   (rx_stream.code_error),
-    .room            (room),
-    .overrun         (overrun),
-    .word_valid      (word_push),
-    .word            (word_in),
-    .admit           (admit),
-    .admit_seq       (admit_seq),
-    .admit_timestamp (admit_timestamp),
-    .parse_valid     (parse_valid),
-    .parse_seq       (parse_seq),
-    .parse           (parse),
-    .tail_valid      (tail_valid),
-    .tail_seq        (tail_seq),
-    .tail            (tail),
-    .arrive_active   (arrive_active),
-    .arrive_seq      (arrive_seq),
-    .arrive_words    (arrive_words)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (clear),
+      .rx_sc          (cfg.rx_sc),
+      .rx_sa          (cfg.rx_sa),
+      .validate_frames(cfg.validate_frames),
+      .replay_window  (cfg.replay_window),
+      .pn_rd_index    (parse_pn_index),
+      .pn_rd_value    (parse_pn_value),
+      .in_valid       (rx_stream.valid),
+      .in_data        (rx_stream.data),
+      .in_nbytes      (rx_stream.nbytes),
+      .in_first       (rx_stream.first),
+      .in_last        (rx_stream.last),
+      .in_timestamp   (rx_stream.timestamp),
+      .in_fcs_error   (rx_stream.fcs_error),
+      .in_len_error   (rx_stream.len_error),
+      .in_code_error  (rx_stream.code_error),
+      .room           (room),
+      .overrun        (overrun),
+      .word_valid     (word_push),
+      .word           (word_in),
+      .admit          (admit),
+      .admit_seq      (admit_seq),
+      .admit_timestamp(admit_timestamp),
+      .parse_valid    (parse_valid),
+      .parse_seq      (parse_seq),
+      .parse          (parse),
+      .tail_valid     (tail_valid),
+      .tail_seq       (tail_seq),
+      .tail           (tail),
+      .arrive_active  (arrive_active),
+      .arrive_seq     (arrive_seq),
+      .arrive_words   (arrive_words)
   );
 
   always_ff @(posedge clk) begin
@@ -109,34 +109,34 @@ module ul_secy_rx
   end
 
   // Elastic delay
-  logic                   word_valid;
-  logic                   word_pop;
-  logic [WORD_W-1:0]      word_bits;
+  logic                            word_valid;
+  logic                            word_pop;
+  logic [              WORD_W-1:0] word_bits;
   // Ready and level outputs are read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                   word_in_ready;
+  logic                            word_in_ready;
   logic [$clog2(WORD_DEPTH+1)-1:0] word_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   ul_secy_rx_ram_fifo #(
-    .WIDTH (WORD_W),
-    .DEPTH (WORD_DEPTH)
+      .WIDTH(WORD_W),
+      .DEPTH(WORD_DEPTH)
   ) u_delay (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .clear     (clear),
-    .in_valid  (word_push),
-    .in_ready  (word_in_ready),
-    .in_data   (word_in),
-    .out_valid (word_valid),
-    .out_ready (word_pop),
-    .out_data  (word_bits),
-    .level     (word_level)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (word_push),
+      .in_ready (word_in_ready),
+      .in_data  (word_in),
+      .out_valid(word_valid),
+      .out_ready(word_pop),
+      .out_data (word_bits),
+      .level    (word_level)
   );
 
   // Keystream requests
   logic                      ks_block_valid;
-  logic [127:0]              ks_block;
+  logic [             127:0] ks_block;
   logic                      ks_block_pop;
   logic [CRYPTO_COUNT_W-1:0] j0_returned;
   logic [CRYPTO_COUNT_W-1:0] loaded;
@@ -144,82 +144,82 @@ module ul_secy_rx
   logic [CRYPTO_COUNT_W-1:0] lasts_taken;
 
   ul_secy_rx_crypto u_crypto (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .clear          (clear),
-    .rx_sc          (cfg.rx_sc),
-    .parsed         (entry_parsed),
-    .done           (entry_done),
-    .parse_info     (entry_parse),
-    .tail_info      (entry_tail),
-    .arrive_active  (arrive_active),
-    .arrive_seq     (arrive_seq),
-    .arrive_words   (arrive_words),
-    .head_seq       (head_seq),
-    .tail_seq       (last_seq),
-    .table_empty    (table_empty),
-    .lasts_taken    (lasts_taken),
-    .firsts_taken   (firsts_taken),
-    .ks             (ks),
-    .ks_block_valid (ks_block_valid),
-    .ks_block       (ks_block),
-    .ks_block_pop   (ks_block_pop),
-    .j0_returned    (j0_returned),
-    .loaded         (loaded)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear),
+      .rx_sc         (cfg.rx_sc),
+      .parsed        (entry_parsed),
+      .done          (entry_done),
+      .parse_info    (entry_parse),
+      .tail_info     (entry_tail),
+      .arrive_active (arrive_active),
+      .arrive_seq    (arrive_seq),
+      .arrive_words  (arrive_words),
+      .head_seq      (head_seq),
+      .tail_seq      (last_seq),
+      .table_empty   (table_empty),
+      .lasts_taken   (lasts_taken),
+      .firsts_taken  (firsts_taken),
+      .ks            (ks),
+      .ks_block_valid(ks_block_valid),
+      .ks_block      (ks_block),
+      .ks_block_pop  (ks_block_pop),
+      .j0_returned   (j0_returned),
+      .loaded        (loaded)
   );
 
   // Decrypt and write the buffer
-  logic                     gh_push;
-  gh_block_t                gh_block_in;
-  logic                     gh_room;
-  logic                     line_write;
-  logic [LINE_W-1:0]        line_data;
-  logic [RXBUF_LINE_W:0]    write_ptr;
-  logic                     result_valid;
-  logic [SEQ_W-1:0]         result_seq;
-  result_t                  result;
+  logic                       gh_push;
+  gh_block_t                  gh_block_in;
+  logic                       gh_room;
+  logic                       line_write;
+  logic      [    LINE_W-1:0] line_data;
+  logic      [RXBUF_LINE_W:0] write_ptr;
+  logic                       result_valid;
+  logic      [     SEQ_W-1:0] result_seq;
+  result_t                    result;
 
   ul_secy_rx_dec u_dec (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .clear          (clear),
-    .word_valid     (word_valid),
-    .word           (word_t'(word_bits)),
-    .word_pop       (word_pop),
-    .parsed         (entry_parsed),
-    .done           (entry_done),
-    .parse_info     (entry_parse),
-    .tail_info      (entry_tail),
-    .arrive_active  (arrive_active),
-    .arrive_seq     (arrive_seq),
-    .arrive_words   (arrive_words),
-    .ks_block_valid (ks_block_valid),
-    .ks_block       (ks_block),
-    .ks_block_pop   (ks_block_pop),
-    .gh_push        (gh_push),
-    .gh_block       (gh_block_in),
-    .gh_room        (gh_room),
-    .write_line     (write_ptr[RXBUF_LINE_W-1:0]),
-    .line_write     (line_write),
-    .line_data      (line_data),
-    .result_valid   (result_valid),
-    .result_seq     (result_seq),
-    .result         (result)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear),
+      .word_valid    (word_valid),
+      .word          (word_t'(word_bits)),
+      .word_pop      (word_pop),
+      .parsed        (entry_parsed),
+      .done          (entry_done),
+      .parse_info    (entry_parse),
+      .tail_info     (entry_tail),
+      .arrive_active (arrive_active),
+      .arrive_seq    (arrive_seq),
+      .arrive_words  (arrive_words),
+      .ks_block_valid(ks_block_valid),
+      .ks_block      (ks_block),
+      .ks_block_pop  (ks_block_pop),
+      .gh_push       (gh_push),
+      .gh_block      (gh_block_in),
+      .gh_room       (gh_room),
+      .write_line    (write_ptr[RXBUF_LINE_W-1:0]),
+      .line_write    (line_write),
+      .line_data     (line_data),
+      .result_valid  (result_valid),
+      .result_seq    (result_seq),
+      .result        (result)
   );
 
   // GHASH blocks to the engine; a first block waits for the frame's H and a last block
   // for its E(J0)
-  logic                          gh_valid;
-  logic [GH_W-1:0]               gh_bits;
-  gh_block_t                     gh_head;
+  logic                               gh_valid;
+  logic      [              GH_W-1:0] gh_bits;
+  gh_block_t                          gh_head;
   // Ready and level outputs are read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                          gh_in_ready;
+  logic                               gh_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [$clog2(GH_DEPTH+1)-1:0] gh_level;
-  logic [CRYPTO_COUNT_W-1:0]     j0_ahead;
-  logic                          gh_hold;
-  logic [CRYPTO_COUNT_W-1:0]     loaded_ahead;
+  logic      [$clog2(GH_DEPTH+1)-1:0] gh_level;
+  logic      [    CRYPTO_COUNT_W-1:0] j0_ahead;
+  logic                               gh_hold;
+  logic      [    CRYPTO_COUNT_W-1:0] loaded_ahead;
 
   assign gh_room = gh_level <= ($clog2(GH_DEPTH + 1))'(GH_DEPTH - 2);
   assign gh_head = gh_block_t'(gh_bits);
@@ -229,19 +229,19 @@ module ul_secy_rx
                    (gh_head.first && (loaded_ahead == '0 || loaded_ahead[CRYPTO_COUNT_W-1]));
 
   ul_fifo #(
-    .WIDTH (GH_W),
-    .DEPTH (GH_DEPTH)
+      .WIDTH(GH_W),
+      .DEPTH(GH_DEPTH)
   ) u_gh_fifo (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .clear     (clear),
-    .in_valid  (gh_push),
-    .in_ready  (gh_in_ready),
-    .in_data   (gh_block_in),
-    .out_valid (gh_valid),
-    .out_ready (gh.ready && !gh_hold),
-    .out_data  (gh_bits),
-    .level     (gh_level)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (gh_push),
+      .in_ready (gh_in_ready),
+      .in_data  (gh_block_in),
+      .out_valid(gh_valid),
+      .out_ready(gh.ready && !gh_hold),
+      .out_data (gh_bits),
+      .level    (gh_level)
   );
 
   assign gh.valid = gh_valid && !gh_hold;
@@ -254,7 +254,7 @@ module ul_secy_rx
 
   // Tags in frame order
   logic                           tag_valid;
-  logic [127:0]                   tag;
+  logic [                  127:0] tag;
   logic                           tag_pop;
   // Ready and level outputs are read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -263,25 +263,25 @@ module ul_secy_rx
   /* verilator lint_on UNUSEDSIGNAL */
 
   ul_fifo #(
-    .WIDTH (128),
-    .DEPTH (TAG_DEPTH)
+      .WIDTH(128),
+      .DEPTH(TAG_DEPTH)
   ) u_tag_fifo (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .clear     (clear),
-    .in_valid  (gh.tag_valid),
-    .in_ready  (tag_in_ready),
-    .in_data   (gh.tag),
-    .out_valid (tag_valid),
-    .out_ready (tag_pop),
-    .out_data  (tag),
-    .level     (tag_level)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (gh.tag_valid),
+      .in_ready (tag_in_ready),
+      .in_data  (gh.tag),
+      .out_valid(tag_valid),
+      .out_ready(tag_pop),
+      .out_data (tag),
+      .level    (tag_level)
   );
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       firsts_taken <= '0;
-      lasts_taken <= '0;
+      lasts_taken  <= '0;
     end else begin
       if (gh.valid && gh.ready && gh.last) begin
         lasts_taken <= lasts_taken + CRYPTO_COUNT_W'(1);
@@ -293,17 +293,17 @@ module ul_secy_rx
   end
 
   // Commit
-  logic                   count_encrypted;
-  logic [FRAME_LEN_W-1:0] count_octets;
-  logic    head_ready;
-  logic    head_pop;
-  logic    rec_push;
-  rx_rec_t rec;
-  logic    rec_room;
-  logic [$clog2(REC_DEPTH+1)-1:0] rec_level;
+  logic                              count_encrypted;
+  logic    [        FRAME_LEN_W-1:0] count_octets;
+  logic                              head_ready;
+  logic                              head_pop;
+  logic                              rec_push;
+  rx_rec_t                           rec;
+  logic                              rec_room;
+  logic    [$clog2(REC_DEPTH+1)-1:0] rec_level;
   // Ready and level outputs are read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic    rec_in_ready;
+  logic                              rec_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign head_ready = !table_empty && entry_parsed[head_seq] && entry_done[head_seq] &&
@@ -311,35 +311,35 @@ module ul_secy_rx
   assign rec_room = rec_level < ($clog2(REC_DEPTH + 1))'(REC_DEPTH);
 
   ul_secy_rx_commit u_commit (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .clear           (clear),
-    .rx_sa           (cfg.rx_sa),
-    .validate_frames (cfg.validate_frames),
-    .replay_protect  (cfg.replay_protect),
-    .replay_window   (cfg.replay_window),
-    .pn_init         (cfg.rx_pn_init),
-    .pn_init_slot    (cfg.pn_init_slot),
-    .pn_init_value   (cfg.pn_init_value),
-    .pn_rd_slot      (cfg.pn_rd_slot),
-    .pn_rd_data      (cfg.rx_pn_rd_data),
-    .parse_pn_index  (parse_pn_index),
-    .parse_pn_value  (parse_pn_value),
-    .head_ready      (head_ready),
-    .head_parse      (entry_parse[head_seq]),
-    .head_tail       (entry_tail[head_seq]),
-    .head_result     (entry_result_data[head_seq]),
-    .head_timestamp  (entry_timestamp[head_seq]),
-    .head_stale      (entry_stale[head_seq]),
-    .head_pop        (head_pop),
-    .tag_valid       (tag_valid),
-    .tag             (tag),
-    .tag_pop         (tag_pop),
-    .rec_push        (rec_push),
-    .rec             (rec),
-    .rec_room        (rec_room),
-    .count_encrypted (count_encrypted),
-    .count_octets    (count_octets)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (clear),
+      .rx_sa          (cfg.rx_sa),
+      .validate_frames(cfg.validate_frames),
+      .replay_protect (cfg.replay_protect),
+      .replay_window  (cfg.replay_window),
+      .pn_init        (cfg.rx_pn_init),
+      .pn_init_slot   (cfg.pn_init_slot),
+      .pn_init_value  (cfg.pn_init_value),
+      .pn_rd_slot     (cfg.pn_rd_slot),
+      .pn_rd_data     (cfg.rx_pn_rd_data),
+      .parse_pn_index (parse_pn_index),
+      .parse_pn_value (parse_pn_value),
+      .head_ready     (head_ready),
+      .head_parse     (entry_parse[head_seq]),
+      .head_tail      (entry_tail[head_seq]),
+      .head_result    (entry_result_data[head_seq]),
+      .head_timestamp (entry_timestamp[head_seq]),
+      .head_stale     (entry_stale[head_seq]),
+      .head_pop       (head_pop),
+      .tag_valid      (tag_valid),
+      .tag            (tag),
+      .tag_pop        (tag_pop),
+      .rec_push       (rec_push),
+      .rec            (rec),
+      .rec_room       (rec_room),
+      .count_encrypted(count_encrypted),
+      .count_octets   (count_octets)
   );
 
   // Frame table updates
@@ -352,9 +352,11 @@ module ul_secy_rx
       entry_result <= '0;
       entry_stale <= '0;
     end else begin
-      case ({admit, head_pop})
-        2'b10: frame_count <= frame_count + 1'b1;
-        2'b01: frame_count <= frame_count - 1'b1;
+      case ({
+        admit, head_pop
+      })
+        2'b10:   frame_count <= frame_count + 1'b1;
+        2'b01:   frame_count <= frame_count - 1'b1;
         default: frame_count <= frame_count;
       endcase
       if (head_pop) begin
@@ -406,20 +408,24 @@ module ul_secy_rx
   end
 
   // Buffer space: a frame is admitted only with room for one more of maximum length per frame
-  logic [RXBUF_LINE_W:0] free_ptr;
-  logic [RXBUF_LINE_W:0] used_lines;
+  logic [  RXBUF_LINE_W:0] free_ptr;
+  logic [  RXBUF_LINE_W:0] used_lines;
   logic [RXBUF_LINE_W+1:0] needed_lines;
 
   assign used_lines = write_ptr - free_ptr;
   assign needed_lines = (RXBUF_LINE_W + 2)'({frame_count, 6'b000000}) + (RXBUF_LINE_W + 2)'(FRAME_LINES);
   assign room = frame_count < (SEQ_W + 1)'(FRAMES - 1) &&
                 (RXBUF_LINE_W + 2)'(RXBUF_LINES) - (RXBUF_LINE_W + 2)'(used_lines) >= needed_lines &&
-                rec_level + ($clog2(REC_DEPTH + 1))'(frame_count) < ($clog2(REC_DEPTH + 1))'(REC_DEPTH - 1);
+                rec_level + ($clog2(
+      REC_DEPTH + 1
+  ))'(frame_count) < ($clog2(
+      REC_DEPTH + 1
+  ))'(REC_DEPTH - 1);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       write_ptr <= '0;
-      free_ptr <= '0;
+      free_ptr  <= '0;
     end else begin
       if (line_write) begin
         write_ptr <= write_ptr + 1'b1;
@@ -434,7 +440,7 @@ module ul_secy_rx
   logic                    ram_en;
   logic                    read_take;
   logic [RXBUF_LINE_W-1:0] ram_addr;
-  logic [LINE_W-1:0]       ram_rdata;
+  logic [      LINE_W-1:0] ram_rdata;
   logic                    read_stage;
 
   assign rx_buffer.rd_ready = !line_write;
@@ -443,15 +449,15 @@ module ul_secy_rx
   assign ram_addr = line_write ? write_ptr[RXBUF_LINE_W-1:0] : rx_buffer.rd_line;
 
   ul_ram_sp #(
-    .WIDTH (LINE_W),
-    .DEPTH (RXBUF_LINES)
+      .WIDTH(LINE_W),
+      .DEPTH(RXBUF_LINES)
   ) u_buffer (
-    .clk   (clk),
-    .en    (ram_en),
-    .we    (line_write),
-    .addr  (ram_addr),
-    .wdata (line_data),
-    .rdata (ram_rdata)
+      .clk  (clk),
+      .en   (ram_en),
+      .we   (line_write),
+      .addr (ram_addr),
+      .wdata(line_data),
+      .rdata(ram_rdata)
   );
 
   always_ff @(posedge clk) begin
@@ -474,19 +480,19 @@ module ul_secy_rx
   logic [REC_W-1:0] rec_bits;
 
   ul_secy_rx_ram_fifo #(
-    .WIDTH (REC_W),
-    .DEPTH (REC_DEPTH)
+      .WIDTH(REC_W),
+      .DEPTH(REC_DEPTH)
   ) u_rec_fifo (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .clear     (clear),
-    .in_valid  (rec_push),
-    .in_ready  (rec_in_ready),
-    .in_data   (rec),
-    .out_valid (rx_buffer.rec_valid),
-    .out_ready (rx_buffer.rec_ready),
-    .out_data  (rec_bits),
-    .level     (rec_level)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (rec_push),
+      .in_ready (rec_in_ready),
+      .in_data  (rec),
+      .out_valid(rx_buffer.rec_valid),
+      .out_ready(rx_buffer.rec_ready),
+      .out_data (rec_bits),
+      .level    (rec_level)
   );
 
   assign rx_buffer.rec = rx_rec_t'(rec_bits);
@@ -500,9 +506,9 @@ module ul_secy_rx
   localparam logic [FRAME_LEN_W-1:0] UNDERSIZE_BYTES = FRAME_LEN_W'(FRAME_MIN);
 
   logic [UPDATE_LANES-1:0] count_valid;
-  logic [   CNT_ROW_W-1:0] count_index  [UPDATE_LANES];
-  logic [ FRAME_LEN_W-1:0] count_amount [UPDATE_LANES];
-  logic [     DELTA_W-1:0] event_amount [EVENTS];
+  logic [   CNT_ROW_W-1:0] count_index [UPDATE_LANES];
+  logic [ FRAME_LEN_W-1:0] count_amount[UPDATE_LANES];
+  logic [     DELTA_W-1:0] event_amount[      EVENTS];
   logic [   CNT_ROW_W-1:0] sc_row;
   logic [   CNT_ROW_W-1:0] sa_row;
 
@@ -511,8 +517,8 @@ module ul_secy_rx
   assign sa_row = CNT_ROW_W'(CNT_RX_SA_BASE) + CNT_ROW_W'({rec.sc, rec.an, 3'b000});
 
   always_comb begin
-    count_valid     = '0;
-    count_index[0]  = '0;
+    count_valid = '0;
+    count_index[0] = '0;
     count_index[1]  = sc_row + CNT_ROW_W'(count_encrypted ? CNT_IN_OCTETS_DECRYPTED :
                                                             CNT_IN_OCTETS_VALIDATED);
     count_amount[0] = FRAME_LEN_W'(1);
@@ -520,20 +526,20 @@ module ul_secy_rx
     if (rec_push) begin
       count_valid[0] = 1'b1;
       unique case (rec.verdict)
-        RX_V_UNTAGGED:     count_index[0] = CNT_ROW_W'(CNT_IN_PKTS_UNTAGGED);
-        RX_V_NO_TAG:       count_index[0] = CNT_ROW_W'(CNT_IN_PKTS_NO_TAG);
-        RX_V_BAD_TAG:      count_index[0] = CNT_ROW_W'(CNT_IN_PKTS_BAD_TAG);
-        RX_V_NO_SA:        count_index[0] = CNT_ROW_W'(rec.discard ? CNT_IN_PKTS_NO_SCI :
-                                                                     CNT_IN_PKTS_UNKNOWN_SCI);
-        RX_V_UNCHECKED:    count_index[0] = sc_row + CNT_ROW_W'(CNT_IN_PKTS_UNCHECKED);
-        RX_V_DELAYED:      count_index[0] = sc_row + CNT_ROW_W'(CNT_IN_PKTS_DELAYED);
-        RX_V_LATE:         count_index[0] = sc_row + CNT_ROW_W'(CNT_IN_PKTS_LATE);
-        RX_V_OK:           count_index[0] = sa_row + CNT_ROW_W'(CNT_IN_PKTS_OK);
-        RX_V_INVALID:      count_index[0] = sa_row + CNT_ROW_W'(CNT_IN_PKTS_INVALID);
-        RX_V_NOT_VALID:    count_index[0] = sa_row + CNT_ROW_W'(CNT_IN_PKTS_NOT_VALID);
+        RX_V_UNTAGGED: count_index[0] = CNT_ROW_W'(CNT_IN_PKTS_UNTAGGED);
+        RX_V_NO_TAG: count_index[0] = CNT_ROW_W'(CNT_IN_PKTS_NO_TAG);
+        RX_V_BAD_TAG: count_index[0] = CNT_ROW_W'(CNT_IN_PKTS_BAD_TAG);
+        RX_V_NO_SA:
+        count_index[0] = CNT_ROW_W'(rec.discard ? CNT_IN_PKTS_NO_SCI : CNT_IN_PKTS_UNKNOWN_SCI);
+        RX_V_UNCHECKED: count_index[0] = sc_row + CNT_ROW_W'(CNT_IN_PKTS_UNCHECKED);
+        RX_V_DELAYED: count_index[0] = sc_row + CNT_ROW_W'(CNT_IN_PKTS_DELAYED);
+        RX_V_LATE: count_index[0] = sc_row + CNT_ROW_W'(CNT_IN_PKTS_LATE);
+        RX_V_OK: count_index[0] = sa_row + CNT_ROW_W'(CNT_IN_PKTS_OK);
+        RX_V_INVALID: count_index[0] = sa_row + CNT_ROW_W'(CNT_IN_PKTS_INVALID);
+        RX_V_NOT_VALID: count_index[0] = sa_row + CNT_ROW_W'(CNT_IN_PKTS_NOT_VALID);
         RX_V_NOT_USING_SA: count_index[0] = sa_row + CNT_ROW_W'(CNT_IN_PKTS_NOT_USING_SA);
-        RX_V_UNUSED_SA:    count_index[0] = sa_row + CNT_ROW_W'(CNT_IN_PKTS_UNUSED_SA);
-        default:           count_valid[0] = 1'b0;
+        RX_V_UNUSED_SA: count_index[0] = sa_row + CNT_ROW_W'(CNT_IN_PKTS_UNUSED_SA);
+        default: count_valid[0] = 1'b0;
       endcase
       count_valid[1] = rec.verdict == RX_V_OK || rec.verdict == RX_V_DELAYED;
     end
@@ -594,25 +600,25 @@ module ul_secy_rx
   // A record comes at most every three cycles and needs two slots, so the queue stays
   // below two entries and reads and events get the spare slots
   ul_cnt_bank #(
-    .DEPTH       (CNT_RX_ROWS),
-    .LANES       (UPDATE_LANES),
-    .AMOUNT_W    (FRAME_LEN_W),
-    .EVENTS      (EVENTS),
-    .EVENT_BASE  (EVENT_BASE),
-    .DELTA_W     (DELTA_W),
-    .QUEUE_DEPTH (4)
+      .DEPTH      (CNT_RX_ROWS),
+      .LANES      (UPDATE_LANES),
+      .AMOUNT_W   (FRAME_LEN_W),
+      .EVENTS     (EVENTS),
+      .EVENT_BASE (EVENT_BASE),
+      .DELTA_W    (DELTA_W),
+      .QUEUE_DEPTH(4)
   ) u_counters (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .sweep        (counters.sweep_busy),
-    .upd_valid    (count_valid),
-    .upd_index    (count_index),
-    .upd_amount   (count_amount),
-    .event_amount (event_amount),
-    .rd_req       (counters.cnt_rd_en),
-    .rd_index     (read_index[CNT_ROW_W-1:0]),
-    .rd_valid     (counters.cnt_rd_valid),
-    .rd_data      (counters.cnt_rd_data)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .sweep       (counters.sweep_busy),
+      .upd_valid   (count_valid),
+      .upd_index   (count_index),
+      .upd_amount  (count_amount),
+      .event_amount(event_amount),
+      .rd_req      (counters.cnt_rd_en),
+      .rd_index    (read_index[CNT_ROW_W-1:0]),
+      .rd_valid    (counters.cnt_rd_valid),
+      .rd_data     (counters.cnt_rd_data)
   );
 
 endmodule

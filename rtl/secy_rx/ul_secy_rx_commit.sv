@@ -4,58 +4,58 @@ module ul_secy_rx_commit
   import ul_pkg::*;
   import ul_secy_rx_pkg::*;
 (
-  input  logic                    clk,
-  input  logic                    rst_n,
-  input  logic                    clear,
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
 
-  // Configuration
-  input  rx_sa_t                  rx_sa [RX_SAS],
-  input  validate_e               validate_frames,
-  input  logic                    replay_protect,
-  input  logic [31:0]             replay_window,
-  input  logic                    pn_init,
-  input  logic [KEY_SLOT_W-1:0]   pn_init_slot,
-  input  logic [63:0]             pn_init_value,
-  input  logic [KEY_SLOT_W-1:0]   pn_rd_slot,
-  output logic [63:0]             pn_rd_data,
+    // Configuration
+    input  rx_sa_t                     rx_sa          [RX_SAS],
+    input  validate_e                  validate_frames,
+    input  logic                       replay_protect,
+    input  logic      [          31:0] replay_window,
+    input  logic                       pn_init,
+    input  logic      [KEY_SLOT_W-1:0] pn_init_slot,
+    input  logic      [          63:0] pn_init_value,
+    input  logic      [KEY_SLOT_W-1:0] pn_rd_slot,
+    output logic      [          63:0] pn_rd_data,
 
-  // nextPN for the parse stage
-  input  logic [SA_INDEX_W-1:0]   parse_pn_index,
-  output logic [63:0]             parse_pn_value,
+    // nextPN for the parse stage
+    input  logic [SA_INDEX_W-1:0] parse_pn_index,
+    output logic [          63:0] parse_pn_value,
 
-  // Head of the frame table
-  input  logic                    head_ready,
-  input  parse_t                  head_parse,
-  input  tail_t                   head_tail,
-  input  result_t                 head_result,
-  input  ptp_time_t               head_timestamp,
-  input  logic                    head_stale,
-  output logic                    head_pop,
+    // Head of the frame table
+    input  logic      head_ready,
+    input  parse_t    head_parse,
+    input  tail_t     head_tail,
+    input  result_t   head_result,
+    input  ptp_time_t head_timestamp,
+    input  logic      head_stale,
+    output logic      head_pop,
 
-  // ICV results in frame order
-  input  logic                    tag_valid,
-  input  logic [127:0]            tag,
-  output logic                    tag_pop,
+    // ICV results in frame order
+    input  logic         tag_valid,
+    input  logic [127:0] tag,
+    output logic         tag_pop,
 
-  // Records
-  output logic                    rec_push,
-  output rx_rec_t                 rec,
-  input  logic                    rec_room,
+    // Records
+    output logic    rec_push,
+    output rx_rec_t rec,
+    input  logic    rec_room,
 
-  // Counter details of the record
-  output logic                    count_encrypted,
-  output logic [FRAME_LEN_W-1:0]  count_octets
+    // Counter details of the record
+    output logic                   count_encrypted,
+    output logic [FRAME_LEN_W-1:0] count_octets
 );
 
   localparam logic [FRAME_LEN_W-1:0] SHORT_LENGTH_LIMIT = FRAME_LEN_W'(48);
 
   // nextPN of every receive SA
-  logic [63:0] next_pn [RX_SAS];
+  logic [63:0] next_pn[RX_SAS];
 
   assign parse_pn_value = next_pn[parse_pn_index];
 
   always_ff @(posedge clk) begin
-    pn_rd_data <= next_pn[SA_INDEX_W'(pn_rd_slot - KEY_SLOT_W'(RX_SLOT_BASE))];
+    pn_rd_data <= next_pn[SA_INDEX_W'(pn_rd_slot-KEY_SLOT_W'(RX_SLOT_BASE))];
   end
 
   // Three steps per frame: read, check, decide
@@ -65,42 +65,42 @@ module ul_secy_rx_commit
     COMMIT_DECIDE = 2'd2
   } commit_state_e;
 
-  commit_state_e          state;
+  commit_state_e                   state;
   // The PN for the IV and the ICV are compared before they are held here
   /* verilator lint_off UNUSEDSIGNAL */
-  parse_t                 frame;
-  tail_t                  frame_tail;
-  result_t                frame_result;
+  parse_t                          frame;
+  tail_t                           frame_tail;
+  result_t                         frame_result;
   /* verilator lint_on UNUSEDSIGNAL */
-  ptp_time_t              frame_timestamp;
-  logic                   frame_stale;
-  logic [SA_INDEX_W-1:0]  sa_index;
-  logic [63:0]            sa_next;
-  logic                   sa_in_use;
-  logic [SA_GEN_W-1:0]    sa_generation;
-  logic                   icv_match;
+  ptp_time_t                       frame_timestamp;
+  logic                            frame_stale;
+  logic          [ SA_INDEX_W-1:0] sa_index;
+  logic          [           63:0] sa_next;
+  logic                            sa_in_use;
+  logic          [   SA_GEN_W-1:0] sa_generation;
+  logic                            icv_match;
 
-  logic [63:0]            lowest_pn;
-  logic [63:0]            full_pn;
-  logic                   late_raw;
-  logic [63:0]            check_full;
-  logic                   check_late;
-  logic [FRAME_LEN_W-1:0] secure_length;
-  logic                   length_bad;
+  logic          [           63:0] lowest_pn;
+  logic          [           63:0] full_pn;
+  logic                            late_raw;
+  logic          [           63:0] check_full;
+  logic                            check_late;
+  logic          [FRAME_LEN_W-1:0] secure_length;
+  logic                            length_bad;
 
   assign head_pop = state == COMMIT_IDLE && head_ready && rec_room &&
                     (!head_parse.crypto || tag_valid);
   assign tag_pop = head_pop && head_parse.crypto;
 
   ul_secy_rx_pn u_pn (
-    .next_pn        (sa_next),
-    .replay_window  (replay_window),
-    .replay_protect (replay_protect && validate_frames != VALIDATE_DISABLED),
-    .xpn            (suite_is_xpn(frame.suite)),
-    .wire_pn        (frame.wire_pn),
-    .lowest_pn      (lowest_pn),
-    .full_pn        (full_pn),
-    .late           (late_raw)
+      .next_pn       (sa_next),
+      .replay_window (replay_window),
+      .replay_protect(replay_protect && validate_frames != VALIDATE_DISABLED),
+      .xpn           (suite_is_xpn(frame.suite)),
+      .wire_pn       (frame.wire_pn),
+      .lowest_pn     (lowest_pn),
+      .full_pn       (full_pn),
+      .late          (late_raw)
   );
 
   assign secure_length = frame_tail.length - FRAME_LEN_W'(12 + SECTAG_BYTES + ICV_BYTES) -

@@ -4,36 +4,36 @@ module ul_secy_rx_crypto
   import ul_pkg::*;
   import ul_secy_rx_pkg::*;
 (
-  input  logic                    clk,
-  input  logic                    rst_n,
-  input  logic                    clear,
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
 
-  // Frame table
-  input  rx_sc_t                  rx_sc [RX_SCS],
-  input  logic [FRAMES-1:0]       parsed,
-  input  logic [FRAMES-1:0]       done,
-  input  parse_t                  parse_info [FRAMES],
-  input  tail_t                   tail_info [FRAMES],
-  input  logic                    arrive_active,
-  input  logic [SEQ_W-1:0]        arrive_seq,
-  input  logic [WORD_INDEX_W-1:0] arrive_words,
-  input  logic [SEQ_W-1:0]        head_seq,
-  input  logic [SEQ_W-1:0]        tail_seq,
-  input  logic                    table_empty,
+    // Frame table
+    input rx_sc_t                    rx_sc        [RX_SCS],
+    input logic   [      FRAMES-1:0] parsed,
+    input logic   [      FRAMES-1:0] done,
+    input parse_t                    parse_info   [FRAMES],
+    input tail_t                     tail_info    [FRAMES],
+    input logic                      arrive_active,
+    input logic   [       SEQ_W-1:0] arrive_seq,
+    input logic   [WORD_INDEX_W-1:0] arrive_words,
+    input logic   [       SEQ_W-1:0] head_seq,
+    input logic   [       SEQ_W-1:0] tail_seq,
+    input logic                      table_empty,
 
-  // First and last GHASH blocks taken so far
-  input  logic [CRYPTO_COUNT_W-1:0] lasts_taken,
-  input  logic [CRYPTO_COUNT_W-1:0] firsts_taken,
+    // First and last GHASH blocks taken so far
+    input logic [CRYPTO_COUNT_W-1:0] lasts_taken,
+    input logic [CRYPTO_COUNT_W-1:0] firsts_taken,
 
-  // Engine port
-  ul_ks_if.client                 ks,
+    // Engine port
+    ul_ks_if.client ks,
 
-  // Keystream blocks in order, popped by the decrypt stage
-  output logic                    ks_block_valid,
-  output logic [127:0]            ks_block,
-  input  logic                    ks_block_pop,
-  output logic [CRYPTO_COUNT_W-1:0] j0_returned,
-  output logic [CRYPTO_COUNT_W-1:0] loaded
+    // Keystream blocks in order, popped by the decrypt stage
+    output logic                      ks_block_valid,
+    output logic [             127:0] ks_block,
+    input  logic                      ks_block_pop,
+    output logic [CRYPTO_COUNT_W-1:0] j0_returned,
+    output logic [CRYPTO_COUNT_W-1:0] loaded
 );
 
   localparam int unsigned KS_DEPTH = 16;
@@ -42,15 +42,15 @@ module ul_secy_rx_crypto
   localparam int unsigned LEAD_W = 3;
 
   // Frames still to be started, and the frame whose blocks are requested
-  logic [SEQ_W-1:0]         start_seq;
-  logic [SEQ_W-1:0]         request_seq;
-  logic [1:0]               started_ahead;
-  logic [LEAD_W-1:0]        start_age;
+  logic [        SEQ_W-1:0] start_seq;
+  logic [        SEQ_W-1:0] request_seq;
+  logic [              1:0] started_ahead;
+  logic [       LEAD_W-1:0] start_age;
   logic [BLOCK_INDEX_W-1:0] block_index;
 
-  logic start_pending;
-  logic start_here;
-  logic request_pending;
+  logic                     start_pending;
+  logic                     start_here;
+  logic                     request_pending;
 
   // A frame table slot is live between head and tail
   function automatic logic live(logic [SEQ_W-1:0] seq, logic [SEQ_W-1:0] head,
@@ -63,8 +63,9 @@ module ul_secy_rx_crypto
   endfunction
 
   assign start_pending = live(start_seq, head_seq, tail_seq, table_empty) && parsed[start_seq];
-  assign request_pending = live(request_seq, head_seq, tail_seq, table_empty) &&
-                           parsed[request_seq];
+  assign request_pending = live(
+      request_seq, head_seq, tail_seq, table_empty
+  ) && parsed[request_seq];
 
   // Start at most one frame ahead of the one being requested; spacing the starts by the
   // lead means any started frame other than the newest is already loaded
@@ -94,14 +95,14 @@ module ul_secy_rx_crypto
   end
 
   // Data blocks needed so far: all of them once the length is known
-  logic [FRAME_LEN_W:0]     cipher_end;
-  logic [FRAME_LEN_W:0]     known_bytes;
-  logic                     need_block;
-  logic                     frame_known;
-  logic [FRAME_LEN_W:0]     block_end;
+  logic   [FRAME_LEN_W:0] cipher_end;
+  logic   [FRAME_LEN_W:0] known_bytes;
+  logic                   need_block;
+  logic                   frame_known;
+  logic   [FRAME_LEN_W:0] block_end;
   // Only some fields of the frame steer the requests
   /* verilator lint_off UNUSEDSIGNAL */
-  parse_t                   current;
+  parse_t                 current;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign current = parse_info[request_seq];
@@ -116,13 +117,13 @@ module ul_secy_rx_crypto
                       cipher_end > block_end;
 
   // Keystream FIFO space, counting blocks still in the engine
-  logic [KS_LEVEL_W:0]   in_flight;
-  logic                  room;
-  logic                  want_data;
-  logic                  want_j0;
-  logic                  take;
-  logic                  data_taken;
-  logic                  returned;
+  logic [KS_LEVEL_W:0] in_flight;
+  logic                room;
+  logic                want_data;
+  logic                want_j0;
+  logic                take;
+  logic                data_taken;
+  logic                returned;
 
   assign room = in_flight < (KS_LEVEL_W + 1)'(KS_DEPTH);
   assign want_data = request_pending && current.crypto && need_block && room &&
@@ -189,15 +190,19 @@ module ul_secy_rx_crypto
         request_seq <= request_seq + SEQ_W'(1);
       end
 
-      case ({start_here, take && want_j0})
-        2'b10: started_ahead <= started_ahead + 2'd1;
-        2'b01: started_ahead <= started_ahead - 2'd1;
+      case ({
+        start_here, take && want_j0
+      })
+        2'b10:   started_ahead <= started_ahead + 2'd1;
+        2'b01:   started_ahead <= started_ahead - 2'd1;
         default: started_ahead <= started_ahead;
       endcase
 
-      case ({data_taken, ks_block_pop})
-        2'b10: in_flight <= in_flight + 1'b1;
-        2'b01: in_flight <= in_flight - 1'b1;
+      case ({
+        data_taken, ks_block_pop
+      })
+        2'b10:   in_flight <= in_flight + 1'b1;
+        2'b01:   in_flight <= in_flight - 1'b1;
         default: in_flight <= in_flight;
       endcase
 
@@ -230,19 +235,19 @@ module ul_secy_rx_crypto
   /* verilator lint_on UNUSEDSIGNAL */
 
   ul_fifo #(
-    .WIDTH (128),
-    .DEPTH (KS_DEPTH)
+      .WIDTH(128),
+      .DEPTH(KS_DEPTH)
   ) u_ks_fifo (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .clear     (clear),
-    .in_valid  (returned),
-    .in_ready  (ks_in_ready),
-    .in_data   (ks.ks_data),
-    .out_valid (ks_block_valid),
-    .out_ready (ks_block_pop),
-    .out_data  (ks_block),
-    .level     (ks_level_unused)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (returned),
+      .in_ready (ks_in_ready),
+      .in_data  (ks.ks_data),
+      .out_valid(ks_block_valid),
+      .out_ready(ks_block_pop),
+      .out_data (ks_block),
+      .level    (ks_level_unused)
   );
 
 endmodule

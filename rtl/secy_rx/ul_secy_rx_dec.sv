@@ -4,66 +4,66 @@ module ul_secy_rx_dec
   import ul_pkg::*;
   import ul_secy_rx_pkg::*;
 (
-  input  logic                    clk,
-  input  logic                    rst_n,
-  input  logic                    clear,
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
 
-  // Elastic delay output
-  input  logic                    word_valid,
-  // The first flag is not needed here, the word index restarts after last
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  word_t                   word,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic                    word_pop,
+    // Elastic delay output
+    input  logic  word_valid,
+    // The first flag is not needed here, the word index restarts after last
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  word_t word,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic  word_pop,
 
-  // Frame table
-  input  logic [FRAMES-1:0]       parsed,
-  input  logic [FRAMES-1:0]       done,
-  input  parse_t                  parse_info [FRAMES],
-  input  tail_t                   tail_info [FRAMES],
-  input  logic                    arrive_active,
-  input  logic [SEQ_W-1:0]        arrive_seq,
-  input  logic [WORD_INDEX_W-1:0] arrive_words,
+    // Frame table
+    input logic   [      FRAMES-1:0] parsed,
+    input logic   [      FRAMES-1:0] done,
+    input parse_t                    parse_info   [FRAMES],
+    input tail_t                     tail_info    [FRAMES],
+    input logic                      arrive_active,
+    input logic   [       SEQ_W-1:0] arrive_seq,
+    input logic   [WORD_INDEX_W-1:0] arrive_words,
 
-  // Keystream
-  input  logic                    ks_block_valid,
-  input  logic [127:0]            ks_block,
-  output logic                    ks_block_pop,
+    // Keystream
+    input  logic         ks_block_valid,
+    input  logic [127:0] ks_block,
+    output logic         ks_block_pop,
 
-  // GHASH blocks
-  output logic                    gh_push,
-  output gh_block_t               gh_block,
-  input  logic                    gh_room,
+    // GHASH blocks
+    output logic      gh_push,
+    output gh_block_t gh_block,
+    input  logic      gh_room,
 
-  // Frame buffer
-  input  logic [RXBUF_LINE_W-1:0] write_line,
-  output logic                    line_write,
-  output logic [LINE_W-1:0]       line_data,
+    // Frame buffer
+    input  logic [RXBUF_LINE_W-1:0] write_line,
+    output logic                    line_write,
+    output logic [      LINE_W-1:0] line_data,
 
-  // Result of a finished frame
-  output logic                    result_valid,
-  output logic [SEQ_W-1:0]        result_seq,
-  output result_t                 result
+    // Result of a finished frame
+    output logic                result_valid,
+    output logic    [SEQ_W-1:0] result_seq,
+    output result_t             result
 );
 
   localparam int unsigned LANES = 8;
 
   // Frame and word being processed
-  logic [WORD_INDEX_W-1:0] index;
-  logic [SEQ_W-1:0]        seq;
+  logic   [WORD_INDEX_W-1:0] index;
+  logic   [       SEQ_W-1:0] seq;
   // Only some fields of the frame steer this stage
   /* verilator lint_off UNUSEDSIGNAL */
-  parse_t                  info;
+  parse_t                    info;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                    known;
-  logic [FRAME_LEN_W-1:0]  length;
-  logic                    sectag_present;
-  logic                    decrypt;
-  logic [FRAME_LEN_W:0]    pos;
-  logic [FRAME_LEN_W:0]    icv_start;
-  logic [FRAME_LEN_W:0]    aad_end;
-  logic [FRAME_LEN_W:0]    cipher_start;
-  logic                    decidable;
+  logic                      known;
+  logic   [ FRAME_LEN_W-1:0] length;
+  logic                      sectag_present;
+  logic                      decrypt;
+  logic   [   FRAME_LEN_W:0] pos;
+  logic   [   FRAME_LEN_W:0] icv_start;
+  logic   [   FRAME_LEN_W:0] aad_end;
+  logic   [   FRAME_LEN_W:0] cipher_start;
+  logic                      decidable;
 
   assign seq = word.seq;
   assign info = parse_info[seq];
@@ -80,14 +80,14 @@ module ul_secy_rx_dec
                                 arrive_words >= index + WORD_INDEX_W'(3)));
 
   // Classify the bytes of the word
-  logic [LANES-1:0]     lane_cipher;
-  logic [LANES-1:0]     lane_aad;
-  logic [3:0]           cipher_low;
-  logic [3:0]           cipher_count;
-  logic                 cipher_ends;
-  logic                 aad_ends;
-  logic                 need_half;
-  logic [2:0]           shift;
+  logic [LANES-1:0] lane_cipher;
+  logic [LANES-1:0] lane_aad;
+  logic [      3:0] cipher_low;
+  logic [      3:0] cipher_count;
+  logic             cipher_ends;
+  logic             aad_ends;
+  logic             need_half;
+  logic [      2:0] shift;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -99,7 +99,7 @@ module ul_secy_rx_dec
   end
 
   always_comb begin
-    cipher_low = 4'd8;
+    cipher_low   = 4'd8;
     cipher_count = 4'd0;
     for (int lane = LANES - 1; lane >= 0; lane--) begin
       if (lane_cipher[lane]) begin
@@ -119,10 +119,10 @@ module ul_secy_rx_dec
                      pos + (FRAME_LEN_W + 1)'(shift) < icv_start;
 
   // Keystream aligned to the word: upper lanes from this half, lower lanes from the last one
-  logic         half_high;
-  logic [63:0]  half_now;
-  logic [63:0]  half_prev;
-  logic [63:0]  keystream;
+  logic        half_high;
+  logic [63:0] half_now;
+  logic [63:0] half_prev;
+  logic [63:0] keystream;
 
   assign half_now = half_high ? swap_bytes64(ks_block[63:0]) : swap_bytes64(ks_block[127:64]);
 
@@ -142,17 +142,17 @@ module ul_secy_rx_dec
   end
 
   // GHASH byte accumulators
-  logic [7:0]  aad_acc [16];
-  logic [7:0]  cipher_acc [16];
-  logic [4:0]  cipher_fill;
-  logic [7:0]  aad_next [16];
-  logic [7:0]  cipher_join [24];
-  logic [4:0]  cipher_total;
-  logic        emit_aad;
-  logic        emit_cipher_full;
-  logic        emit_cipher_tail;
-  logic [7:0]  cipher_rest [16];
-  logic        first_block_done;
+  logic [7:0] aad_acc          [16];
+  logic [7:0] cipher_acc       [16];
+  logic [4:0] cipher_fill;
+  logic [7:0] aad_next         [16];
+  logic [7:0] cipher_join      [24];
+  logic [4:0] cipher_total;
+  logic       emit_aad;
+  logic       emit_cipher_full;
+  logic       emit_cipher_tail;
+  logic [7:0] cipher_rest      [16];
+  logic       first_block_done;
 
   always_comb begin
     aad_next = aad_acc;
@@ -192,16 +192,16 @@ module ul_secy_rx_dec
   end
 
   // Blocks of this word, at most two; the second waits one cycle
-  logic        block_a_valid;
+  logic         block_a_valid;
   logic [127:0] block_a;
-  logic        block_a_last;
-  logic        block_b_valid;
+  logic         block_a_last;
+  logic         block_b_valid;
   logic [127:0] block_b;
-  logic        no_cipher;
-  logic [13:0] len_a_bits;
-  logic [13:0] len_c_bits;
+  logic         no_cipher;
+  logic [ 13:0] len_a_bits;
+  logic [ 13:0] len_c_bits;
 
-  function automatic logic [127:0] to_block(logic [7:0] bytes [16]);
+  function automatic logic [127:0] to_block(logic [7:0] bytes[16]);
     logic [127:0] block;
     for (int i = 0; i < 16; i++) begin
       block[127-8*i-:8] = bytes[i];
@@ -209,7 +209,7 @@ module ul_secy_rx_dec
     return block;
   endfunction
 
-  function automatic logic [127:0] to_block_low(logic [7:0] bytes [24]);
+  function automatic logic [127:0] to_block_low(logic [7:0] bytes[24]);
     logic [127:0] block;
     for (int i = 0; i < 16; i++) begin
       block[127-8*i-:8] = bytes[i];
@@ -217,7 +217,7 @@ module ul_secy_rx_dec
     return block;
   endfunction
 
-  assign no_cipher = !decrypt || cipher_start >= icv_start;
+  assign no_cipher  = !decrypt || cipher_start >= icv_start;
   assign len_a_bits = 14'({aad_end[10:0], 3'b000});
   assign len_c_bits = no_cipher ? 14'd0 : 14'({icv_start[10:0] - cipher_start[10:0], 3'b000});
 
@@ -248,12 +248,12 @@ module ul_secy_rx_dec
   end
 
   // SecTAG strip into output words
-  logic [1:0]              tag_words;
+  logic [             1:0] tag_words;
   logic                    out_valid;
-  logic [63:0]             out_data;
+  logic [            63:0] out_data;
   logic [WORD_INDEX_W-1:0] out_index;
-  logic [31:0]             held_low;
-  logic [FRAME_LEN_W-1:0]  out_length;
+  logic [            31:0] held_low;
+  logic [ FRAME_LEN_W-1:0] out_length;
 
   assign tag_words = info.with_sci ? 2'd2 : 2'd1;
   assign out_length = sectag_present ? length - FRAME_LEN_W'(SECTAG_BYTES) - (info.with_sci ? FRAME_LEN_W'(SCI_BYTES) : '0) -
@@ -261,7 +261,7 @@ module ul_secy_rx_dec
 
   always_comb begin
     out_valid = 1'b1;
-    out_data = plain;
+    out_data  = plain;
     out_index = index;
     if (sectag_present) begin
       if (index == WORD_INDEX_W'(1)) begin
@@ -269,7 +269,7 @@ module ul_secy_rx_dec
       end else if (index > WORD_INDEX_W'(1) && index < WORD_INDEX_W'(1) + WORD_INDEX_W'(tag_words)) begin
         out_valid = 1'b0;
       end else if (index == WORD_INDEX_W'(1) + WORD_INDEX_W'(tag_words)) begin
-        out_data = {plain[63:32], held_low};
+        out_data  = {plain[63:32], held_low};
         out_index = WORD_INDEX_W'(1);
       end else if (index > WORD_INDEX_W'(1)) begin
         out_index = index - WORD_INDEX_W'(tag_words);
@@ -297,12 +297,12 @@ module ul_secy_rx_dec
   assign word_pop = step;
 
   // Frame-end ICV from the last three words
-  logic [63:0]  prev1;
-  logic [63:0]  prev2;
+  logic [ 63:0] prev1;
+  logic [ 63:0] prev2;
   logic [191:0] window;
   logic [127:0] icv_window;
-  logic [7:0]   icv_bytes [16];
-  logic [3:0]   last_bytes;
+  logic [  7:0] icv_bytes  [16];
+  logic [  3:0] last_bytes;
 
   assign last_bytes = 4'(length - FRAME_LEN_W'({index, 3'b000}));
 
@@ -317,7 +317,7 @@ module ul_secy_rx_dec
   end
 
   // Line assembly
-  logic [63:0]             line_words [4];
+  logic [            63:0] line_words [4];
   logic                    line_any;
   logic [RXBUF_LINE_W-1:0] frame_line;
 
@@ -346,7 +346,7 @@ module ul_secy_rx_dec
       result_valid <= 1'b0;
       first_block_done <= 1'b0;
     end else begin
-      result_valid <= 1'b0;
+      result_valid  <= 1'b0;
       pending_valid <= 1'b0;
       if (step) begin
         index <= word.last ? '0 : index + WORD_INDEX_W'(1);
@@ -387,8 +387,8 @@ module ul_secy_rx_dec
         if (block_b_valid) begin
           pending_valid <= 1'b1;
           pending_block <= block_b;
-          pending_last <= cipher_ends;
-          pending_ctx <= info.ctx;
+          pending_last  <= cipher_ends;
+          pending_ctx   <= info.ctx;
           pending_index <= info.crypto_index;
           pending_len_a <= len_a_bits;
           pending_len_c <= len_c_bits;
@@ -410,7 +410,7 @@ module ul_secy_rx_dec
           end
           if ({out_data[39:32], out_data[47:40]} == 16'(VLAN_ETHERTYPE)) begin
             result.vlan <= 1'b1;
-            result.pcp <= out_data[55:53];
+            result.pcp  <= out_data[55:53];
           end
         end
         if (out_valid && out_index == WORD_INDEX_W'(2) && result.vlan) begin
@@ -448,8 +448,8 @@ module ul_secy_rx_dec
       gh_block.data = pending_block;
     end else begin
       gh_block.first = !first_block_done;
-      gh_block.last = block_a_last;
-      gh_block.data = block_a;
+      gh_block.last  = block_a_last;
+      gh_block.data  = block_a;
     end
   end
 

@@ -4,52 +4,52 @@ module ul_secy_rx_parse
   import ul_pkg::*;
   import ul_secy_rx_pkg::*;
 (
-  input  logic                    clk,
-  input  logic                    rst_n,
-  input  logic                    clear,
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
 
-  // Tables
-  input  rx_sc_t                  rx_sc [RX_SCS],
-  input  rx_sa_t                  rx_sa [RX_SAS],
-  input  validate_e               validate_frames,
-  input  logic [31:0]             replay_window,
-  output logic [SA_INDEX_W-1:0]   pn_rd_index,
-  input  logic [63:0]             pn_rd_value,
+    // Tables
+    input  rx_sc_t                     rx_sc          [RX_SCS],
+    input  rx_sa_t                     rx_sa          [RX_SAS],
+    input  validate_e                  validate_frames,
+    input  logic      [          31:0] replay_window,
+    output logic      [SA_INDEX_W-1:0] pn_rd_index,
+    input  logic      [          63:0] pn_rd_value,
 
-  // Frame stream from the MAC
-  input  logic                    in_valid,
-  input  logic [63:0]             in_data,
-  input  logic [3:0]              in_nbytes,
-  input  logic                    in_first,
-  input  logic                    in_last,
-  input  ptp_time_t               in_timestamp,
-  input  logic                    in_fcs_error,
-  input  logic                    in_len_error,
-  input  logic                    in_code_error,
+    // Frame stream from the MAC
+    input logic             in_valid,
+    input logic      [63:0] in_data,
+    input logic      [ 3:0] in_nbytes,
+    input logic             in_first,
+    input logic             in_last,
+    input ptp_time_t        in_timestamp,
+    input logic             in_fcs_error,
+    input logic             in_len_error,
+    input logic             in_code_error,
 
-  // Room for one more maximum-length frame
-  input  logic                    room,
-  output logic                    overrun,
+    // Room for one more maximum-length frame
+    input  logic room,
+    output logic overrun,
 
-  // Elastic delay
-  output logic                    word_valid,
-  output word_t                   word,
+    // Elastic delay
+    output logic  word_valid,
+    output word_t word,
 
-  // Frame table writes
-  output logic                    admit,
-  output logic [SEQ_W-1:0]        admit_seq,
-  output ptp_time_t               admit_timestamp,
-  output logic                    parse_valid,
-  output logic [SEQ_W-1:0]        parse_seq,
-  output parse_t                  parse,
-  output logic                    tail_valid,
-  output logic [SEQ_W-1:0]        tail_seq,
-  output tail_t                   tail,
+    // Frame table writes
+    output logic                  admit,
+    output logic      [SEQ_W-1:0] admit_seq,
+    output ptp_time_t             admit_timestamp,
+    output logic                  parse_valid,
+    output logic      [SEQ_W-1:0] parse_seq,
+    output parse_t                parse,
+    output logic                  tail_valid,
+    output logic      [SEQ_W-1:0] tail_seq,
+    output tail_t                 tail,
 
-  // Arrival progress of the frame being received
-  output logic                    arrive_active,
-  output logic [SEQ_W-1:0]        arrive_seq,
-  output logic [WORD_INDEX_W-1:0] arrive_words
+    // Arrival progress of the frame being received
+    output logic                    arrive_active,
+    output logic [       SEQ_W-1:0] arrive_seq,
+    output logic [WORD_INDEX_W-1:0] arrive_words
 );
 
   localparam int unsigned PARSE_WORD = 3;
@@ -59,7 +59,7 @@ module ul_secy_rx_parse
   // Admission and word counting
   logic                    in_frame;
   logic                    dropping;
-  logic [SEQ_W-1:0]        next_seq;
+  logic [       SEQ_W-1:0] next_seq;
   logic [WORD_INDEX_W-1:0] word_index;
   logic                    accept_word;
   logic                    parse_now;
@@ -128,8 +128,8 @@ module ul_secy_rx_parse
   assign tail.code_error = in_code_error;
 
   // Capture the header bytes
-  logic [7:0] header [32];
-  logic [7:0] header_next [32];
+  logic [7:0] header[32];
+  logic [7:0] header_next[32];
 
   always_comb begin
     header_next = header;
@@ -154,32 +154,32 @@ module ul_secy_rx_parse
                      (current_index == WORD_INDEX_W'(PARSE_WORD) || in_last);
 
   // Stage 1: SecTAG fields and SC lookup
-  logic                  s1_valid;
-  logic [SEQ_W-1:0]      s1_seq;
-  logic                  s1_macsec;
-  logic                  s1_tag_ok;
+  logic              s1_valid;
+  logic [ SEQ_W-1:0] s1_seq;
+  logic              s1_macsec;
+  logic              s1_tag_ok;
   // V and SCB were checked in stage 1
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [7:0]            s1_tci;
+  logic [       7:0] s1_tci;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [5:0]            s1_short_length;
-  logic [31:0]           s1_pn;
-  logic [RX_SCS-1:0]     s1_hit;
-  logic [RX_SCS-1:0]     s1_enabled;
-  logic                  s1_implicit;
+  logic [       5:0] s1_short_length;
+  logic [      31:0] s1_pn;
+  logic [RX_SCS-1:0] s1_hit;
+  logic [RX_SCS-1:0] s1_enabled;
+  logic              s1_implicit;
 
-  logic [63:0]           frame_sci;
-  logic [63:0]           implicit_sci;
-  logic [15:0]           ethertype;
-  logic [7:0]            tci;
-  logic [7:0]            short_length;
-  logic                  tci_v;
-  logic                  tci_es;
-  logic                  tci_sc;
-  logic                  tci_scb;
-  logic                  tci_e;
-  logic                  tci_c;
-  logic [31:0]           frame_pn;
+  logic [      63:0] frame_sci;
+  logic [      63:0] implicit_sci;
+  logic [      15:0] ethertype;
+  logic [       7:0] tci;
+  logic [       7:0] short_length;
+  logic              tci_v;
+  logic              tci_es;
+  logic              tci_sc;
+  logic              tci_scb;
+  logic              tci_e;
+  logic              tci_c;
+  logic [      31:0] frame_pn;
 
   assign ethertype = {header_next[12], header_next[13]};
   assign tci = header_next[14];
@@ -191,10 +191,25 @@ module ul_secy_rx_parse
   assign tci_e = tci[3];
   assign tci_c = tci[2];
   assign frame_pn = {header_next[16], header_next[17], header_next[18], header_next[19]};
-  assign frame_sci = {header_next[20], header_next[21], header_next[22], header_next[23],
-                      header_next[24], header_next[25], header_next[26], header_next[27]};
-  assign implicit_sci = {header_next[6], header_next[7], header_next[8], header_next[9],
-                         header_next[10], header_next[11], IMPLICIT_PORT};
+  assign frame_sci = {
+    header_next[20],
+    header_next[21],
+    header_next[22],
+    header_next[23],
+    header_next[24],
+    header_next[25],
+    header_next[26],
+    header_next[27]
+  };
+  assign implicit_sci = {
+    header_next[6],
+    header_next[7],
+    header_next[8],
+    header_next[9],
+    header_next[10],
+    header_next[11],
+    IMPLICIT_PORT
+  };
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -222,17 +237,17 @@ module ul_secy_rx_parse
   end
 
   // Stage 2: SC index, SA state and nextPN
-  logic                  s2_valid;
-  logic [SEQ_W-1:0]      s2_seq;
-  parse_t                s2;
-  logic                  hit_any;
-  logic [RX_SC_W-1:0]    hit_index;
-  logic                  single_any;
-  logic [RX_SC_W-1:0]    single_index;
-  logic [RX_SC_W-1:0]    sc_index;
-  logic                  sc_found;
-  logic [SA_INDEX_W-1:0] sa_index;
-  logic [6:0]            offset_bytes;
+  logic                    s2_valid;
+  logic   [     SEQ_W-1:0] s2_seq;
+  parse_t                  s2;
+  logic                    hit_any;
+  logic   [   RX_SC_W-1:0] hit_index;
+  logic                    single_any;
+  logic   [   RX_SC_W-1:0] single_index;
+  logic   [   RX_SC_W-1:0] sc_index;
+  logic                    sc_found;
+  logic   [SA_INDEX_W-1:0] sa_index;
+  logic   [           6:0] offset_bytes;
 
   always_comb begin
     hit_any = 1'b0;
@@ -241,11 +256,11 @@ module ul_secy_rx_parse
     single_index = '0;
     for (int sc = RX_SCS - 1; sc >= 0; sc--) begin
       if (s1_hit[sc]) begin
-        hit_any = 1'b1;
+        hit_any   = 1'b1;
         hit_index = RX_SC_W'(sc);
       end
       if (s1_enabled[sc]) begin
-        single_any = 1'b1;
+        single_any   = 1'b1;
         single_index = RX_SC_W'(sc);
       end
     end
@@ -281,7 +296,9 @@ module ul_secy_rx_parse
       s2_seq <= s1_seq;
       s2.macsec <= s1_macsec;
       // A zero PN field is the lower half of a valid XPN, so only the SA's suite can refuse it
-      s2.tag_ok <= s1_tag_ok && (s1_pn != 32'h0 || (sc_found && suite_is_xpn(rx_sa[sa_index].suite)));
+      s2.tag_ok <= s1_tag_ok && (s1_pn != 32'h0 || (sc_found && suite_is_xpn(
+          rx_sa[sa_index].suite
+      )));
       s2.sc_hit <= sc_found;
       s2.sc <= sc_index;
       s2.an <= s1_tci[1:0];
@@ -309,21 +326,21 @@ module ul_secy_rx_parse
   logic        crypto;
 
   ul_secy_rx_pn u_pn (
-    .next_pn        (s2.full_pn),
-    .replay_window  (replay_window),
-    .replay_protect (1'b0),
-    .xpn            (suite_is_xpn(s2.suite)),
-    .wire_pn        (s2.wire_pn),
-    .lowest_pn      (lowest_unused),
-    .full_pn        (full_pn),
-    .late           (late_unused)
+      .next_pn       (s2.full_pn),
+      .replay_window (replay_window),
+      .replay_protect(1'b0),
+      .xpn           (suite_is_xpn(s2.suite)),
+      .wire_pn       (s2.wire_pn),
+      .lowest_pn     (lowest_unused),
+      .full_pn       (full_pn),
+      .late          (late_unused)
   );
 
   assign crypto = s2.macsec && s2.tag_ok && s2.usable && s2_check;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      parse_valid <= 1'b0;
+      parse_valid  <= 1'b0;
       crypto_count <= '0;
     end else begin
       parse_valid <= s2_valid;

@@ -12,32 +12,32 @@ package ul_secy_rx_pkg;
 
   // Frame state written at SecTAG parse
   typedef struct packed {
-    logic                    macsec;
-    logic                    tag_ok;
-    logic                    sc_hit;
-    logic [RX_SC_W-1:0]      sc;
-    logic [AN_W-1:0]         an;
-    logic                    tci_e;
-    logic                    tci_c;
-    logic [5:0]              short_length;
-    logic [31:0]             wire_pn;
-    logic                    with_sci;
-    logic [AAD_W-1:0]        aad_bytes;
-    logic                    usable;
-    suite_e                  suite;
-    logic [SA_GEN_W-1:0]     generation;
-    logic                    crypto;
-    logic                    ctx;
+    logic                      macsec;
+    logic                      tag_ok;
+    logic                      sc_hit;
+    logic [RX_SC_W-1:0]        sc;
+    logic [AN_W-1:0]           an;
+    logic                      tci_e;
+    logic                      tci_c;
+    logic [5:0]                short_length;
+    logic [31:0]               wire_pn;
+    logic                      with_sci;
+    logic [AAD_W-1:0]          aad_bytes;
+    logic                      usable;
+    suite_e                    suite;
+    logic [SA_GEN_W-1:0]       generation;
+    logic                      crypto;
+    logic                      ctx;
     logic [CRYPTO_COUNT_W-1:0] crypto_index;
-    logic [63:0]             full_pn;
+    logic [63:0]               full_pn;
   } parse_t;
 
   // Frame state written at the last word
   typedef struct packed {
-    logic [FRAME_LEN_W-1:0]  length;
-    logic                    fcs_error;
-    logic                    len_error;
-    logic                    code_error;
+    logic [FRAME_LEN_W-1:0] length;
+    logic                   fcs_error;
+    logic                   len_error;
+    logic                   code_error;
   } tail_t;
 
   // Frame state written by the decrypt stage
@@ -60,13 +60,13 @@ package ul_secy_rx_pkg;
 
   // GHASH block waiting for the engine
   typedef struct packed {
-    logic         ctx;
-    logic         first;
-    logic         last;
+    logic                      ctx;
+    logic                      first;
+    logic                      last;
     logic [CRYPTO_COUNT_W-1:0] crypto_index;
-    logic [13:0]  len_a_bits;
-    logic [13:0]  len_c_bits;
-    logic [127:0] data;
+    logic [13:0]               len_a_bits;
+    logic [13:0]               len_c_bits;
+    logic [127:0]              data;
   } gh_block_t;
 
   // Engine blocks carry byte 0 in the top bits, frame words in the low bits

@@ -1,14 +1,14 @@
 // Receive PN recovery and replay check
 
 module ul_secy_rx_pn (
-  input  logic [63:0] next_pn,
-  input  logic [31:0] replay_window,
-  input  logic        replay_protect,
-  input  logic        xpn,
-  input  logic [31:0] wire_pn,
-  output logic [63:0] lowest_pn,
-  output logic [63:0] full_pn,
-  output logic        late
+    input  logic [63:0] next_pn,
+    input  logic [31:0] replay_window,
+    input  logic        replay_protect,
+    input  logic        xpn,
+    input  logic [31:0] wire_pn,
+    output logic [63:0] lowest_pn,
+    output logic [63:0] full_pn,
+    output logic        late
 );
 
   logic [63:0] window_wide;
@@ -18,7 +18,7 @@ module ul_secy_rx_pn (
   assign window_wide = {32'h0, replay_window};
 
   // Lowest acceptable PN, never below 1
-  assign lowest_pn = (next_pn > window_wide + 64'd1) ? next_pn - window_wide : 64'd1;
+  assign lowest_pn   = (next_pn > window_wide + 64'd1) ? next_pn - window_wide : 64'd1;
 
   // Take the upper half from the lowest acceptable PN, one more if the lower half wrapped
   always_comb begin

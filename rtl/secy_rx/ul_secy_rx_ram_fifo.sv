@@ -1,19 +1,19 @@
 // FIFO on a one-read one-write RAM
 
 module ul_secy_rx_ram_fifo #(
-  parameter int unsigned WIDTH = 64,
-  parameter int unsigned DEPTH = 64
+    parameter int unsigned WIDTH = 64,
+    parameter int unsigned DEPTH = 64
 ) (
-  input  logic                       clk,
-  input  logic                       rst_n,
-  input  logic                       clear,
-  input  logic                       in_valid,
-  output logic                       in_ready,
-  input  logic [WIDTH-1:0]           in_data,
-  output logic                       out_valid,
-  input  logic                       out_ready,
-  output logic [WIDTH-1:0]           out_data,
-  output logic [$clog2(DEPTH+1)-1:0] level
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       clear,
+    input  logic                       in_valid,
+    output logic                       in_ready,
+    input  logic [          WIDTH-1:0] in_data,
+    output logic                       out_valid,
+    input  logic                       out_ready,
+    output logic [          WIDTH-1:0] out_data,
+    output logic [$clog2(DEPTH+1)-1:0] level
 );
 
   localparam int unsigned ADDR_W = $clog2(DEPTH);
@@ -23,15 +23,15 @@ module ul_secy_rx_ram_fifo #(
   localparam logic [ADDR_W-1:0] LAST_ADDR = ADDR_W'(DEPTH - 1);
 
   // RAM pointers, entries not yet read, and a read in flight
-  logic [ADDR_W-1:0]        write_addr;
-  logic [ADDR_W-1:0]        read_addr;
-  logic [LEVEL_W-1:0]       stored;
+  logic [       ADDR_W-1:0] write_addr;
+  logic [       ADDR_W-1:0] read_addr;
+  logic [      LEVEL_W-1:0] stored;
   logic                     reading;
-  logic [WIDTH-1:0]         ram_data;
+  logic [        WIDTH-1:0] ram_data;
 
   // Output stage
   logic                     stage_in_valid;
-  logic [WIDTH-1:0]         stage_in_data;
+  logic [        WIDTH-1:0] stage_in_data;
   logic [STAGE_LEVEL_W-1:0] stage_level;
   // Space for every read is reserved before it is issued, so the stage is never full here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -48,8 +48,7 @@ module ul_secy_rx_ram_fifo #(
   assign push = in_valid && in_ready;
 
   // Go straight to the output stage while the RAM holds nothing, to keep the flop FIFO latency
-  assign bypass = push && stored == '0 && !reading &&
-                  stage_level < STAGE_LEVEL_W'(STAGE_DEPTH);
+  assign bypass = push && stored == '0 && !reading && stage_level < STAGE_LEVEL_W'(STAGE_DEPTH);
   assign ram_write = push && !bypass;
 
   // Read ahead while the stage has room for everything in flight
@@ -70,9 +69,11 @@ module ul_secy_rx_ram_fifo #(
       if (ram_read) begin
         read_addr <= (read_addr == LAST_ADDR) ? '0 : read_addr + ADDR_W'(1);
       end
-      case ({ram_write, ram_read})
-        2'b10: stored <= stored + LEVEL_W'(1);
-        2'b01: stored <= stored - LEVEL_W'(1);
+      case ({
+        ram_write, ram_read
+      })
+        2'b10:   stored <= stored + LEVEL_W'(1);
+        2'b01:   stored <= stored - LEVEL_W'(1);
         default: stored <= stored;
       endcase
       reading <= ram_read;
@@ -80,36 +81,36 @@ module ul_secy_rx_ram_fifo #(
   end
 
   ul_ram_1r1w #(
-    .WIDTH (WIDTH),
-    .DEPTH (DEPTH)
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
   ) u_ram (
-    .clk     (clk),
-    .wr_en   (ram_write),
-    .wr_addr (write_addr),
-    .wr_data (in_data),
-    .rd_en   (ram_read),
-    .rd_addr (read_addr),
-    .rd_data (ram_data)
+      .clk    (clk),
+      .wr_en  (ram_write),
+      .wr_addr(write_addr),
+      .wr_data(in_data),
+      .rd_en  (ram_read),
+      .rd_addr(read_addr),
+      .rd_data(ram_data)
   );
 
   // Fill the stage from the RAM or the bypass, never both in one cycle
   assign stage_in_valid = reading || bypass;
-  assign stage_in_data = reading ? ram_data : in_data;
+  assign stage_in_data  = reading ? ram_data : in_data;
 
   ul_fifo #(
-    .WIDTH (WIDTH),
-    .DEPTH (STAGE_DEPTH)
+      .WIDTH(WIDTH),
+      .DEPTH(STAGE_DEPTH)
   ) u_stage (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .clear     (clear),
-    .in_valid  (stage_in_valid),
-    .in_ready  (stage_in_ready),
-    .in_data   (stage_in_data),
-    .out_valid (out_valid),
-    .out_ready (out_ready),
-    .out_data  (out_data),
-    .level     (stage_level)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (stage_in_valid),
+      .in_ready (stage_in_ready),
+      .in_data  (stage_in_data),
+      .out_valid(out_valid),
+      .out_ready(out_ready),
+      .out_data (out_data),
+      .level    (stage_level)
   );
 
 endmodule

@@ -4,15 +4,15 @@ module ul_secy_tx
   import ul_pkg::*;
   import ul_secy_tx_pkg::*;
 (
-    input logic             clk,
-    input logic             rst_n,
-          ul_cfg_if.secy_tx cfg,
-          ul_rel_if.secy    release_bus,
-          ul_txrd_if.secy   tx_read,
-          ul_ks_if.client   ks,
-          ul_gh_if.client   gh,
-          ul_txs_if.secy    tx_stream,
-          ul_txpace_if.user pace,
+    input logic                 clk,
+    input logic                 rst_n,
+          ul_cfg_if.secy_tx     cfg,
+          ul_rel_if.secy        release_bus,
+          ul_txrd_if.secy       tx_read,
+          ul_ks_if.client       ks,
+          ul_gh_if.client       gh,
+          ul_txs_if.secy        tx_stream,
+          ul_txpace_if.user     pace,
           ul_cfg_if.tx_counters counters,
           ul_txcpl_if.monitor   tx_cpl
 );
@@ -398,8 +398,8 @@ module ul_secy_tx
   logic [FRAME_LEN_W-1:0] counted_user_len;
   logic [FRAME_LEN_W-1:0] counted_wire_len;
   logic                   completion_valid;
-  logic [ CLASS_W-1:0]    completion_class;
-  logic [STATUS_W-1:0]    completion_status;
+  logic [    CLASS_W-1:0] completion_class;
+  logic [   STATUS_W-1:0] completion_status;
 
   // Register the release and the completion before they are counted
   always_ff @(posedge clk) begin
@@ -435,10 +435,10 @@ module ul_secy_tx
                   CNT_ROW_W'({counted_sc, counted_an, 3'b000});
 
   always_comb begin
-    count_valid     = {counted_valid && counted_macsec, counted_valid, counted_valid, counted_valid};
-    count_index[0]  = CNT_ROW_W'(CNT_TX_FRAMES_OK - CNT_TX_FIRST);
+    count_valid = {counted_valid && counted_macsec, counted_valid, counted_valid, counted_valid};
+    count_index[0] = CNT_ROW_W'(CNT_TX_FRAMES_OK - CNT_TX_FIRST);
     count_amount[0] = FRAME_LEN_W'(1);
-    count_index[1]  = CNT_ROW_W'(CNT_TX_OCTETS_OK - CNT_TX_FIRST);
+    count_index[1] = CNT_ROW_W'(CNT_TX_OCTETS_OK - CNT_TX_FIRST);
     count_amount[1] = counted_wire_len;
     count_amount[2] = FRAME_LEN_W'(1);
     if (!counted_macsec) begin

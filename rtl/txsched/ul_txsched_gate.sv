@@ -113,8 +113,8 @@ module ul_txsched_gate
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      high_a[c]  <= {1'b0, close_ns[c][FLAT_NS_W-1:HALF_W]} - {1'b0, ahead_ns[FLAT_NS_W-1:HALF_W]};
-      low_a[c]   <= {1'b0, close_ns[c][HALF_W-1:0]} - {1'b0, ahead_ns[HALF_W-1:0]};
+      high_a[c] <= {1'b0, close_ns[c][FLAT_NS_W-1:HALF_W]} - {1'b0, ahead_ns[FLAT_NS_W-1:HALF_W]};
+      low_a[c] <= {1'b0, close_ns[c][HALF_W-1:0]} - {1'b0, ahead_ns[HALF_W-1:0]};
       close_a[c] <= close_ns[c][CLOSE_W-1:0];
       open_high_a[c] <= {1'b0, ahead_ns[FLAT_NS_W-1:HALF_W]} -
           {1'b0, open_ns[c][FLAT_NS_W-1:HALF_W]};

@@ -34,161 +34,161 @@ module ul_txsched_gcl
   } sync_state_e;
 
   // Lead time and time ahead, registered
-  logic          [  FLAT_NS_W-1:0]                lead;
-  logic          [  FLAT_NS_W-1:0]                ahead_q;
-  logic          [  FLAT_NS_W-1:0]                lead_guard;
-  logic          [  FLAT_NS_W-1:0]                commit_lead;
-  logic          [  FLAT_NS_W-1:0]                lead_sync;
+  logic        [                FLAT_NS_W-1:0]                lead;
+  logic        [                FLAT_NS_W-1:0]                ahead_q;
+  logic        [                FLAT_NS_W-1:0]                lead_guard;
+  logic        [                FLAT_NS_W-1:0]                commit_lead;
+  logic        [                FLAT_NS_W-1:0]                lead_sync;
 
   // Operational list
-  logic                                           running;
-  logic                                           oper_bank;
-  ptp_time_t                                      oper_base;
-  logic          [  FLAT_NS_W-1:0]                oper_base_flat;
-  logic          [ CYCLE_NS_W-1:0]                oper_cycle;
-  logic          [ INTERVAL_W-1:0]                oper_ext;
-  logic          [      LEN_W-1:0]                oper_len;
-  logic          [      LEN_W-1:0]                oper_exec_len;
-  logic          [NUM_CLASSES-1:0][   OPEN_W-1:0] oper_window;
+  logic                                                       running;
+  logic                                                       oper_bank;
+  ptp_time_t                                                  oper_base;
+  logic        [                FLAT_NS_W-1:0]                oper_base_flat;
+  logic        [               CYCLE_NS_W-1:0]                oper_cycle;
+  logic        [               INTERVAL_W-1:0]                oper_ext;
+  logic        [                    LEN_W-1:0]                oper_len;
+  logic        [                    LEN_W-1:0]                oper_exec_len;
+  logic        [              NUM_CLASSES-1:0][   OPEN_W-1:0] oper_window;
 
   // Pending list
-  ptp_time_t                                      pend_base;
-  logic          [ CYCLE_NS_W-1:0]                pend_cycle;
-  logic          [ INTERVAL_W-1:0]                pend_ext;
-  logic          [      LEN_W-1:0]                pend_len;
-  logic          [  FLAT_NS_W-1:0]                pend_base_flat;
-  logic          [      LEN_W-1:0]                pend_exec_len;
-  logic          [NUM_CLASSES-1:0][   OPEN_W-1:0] pend_window;
+  ptp_time_t                                                  pend_base;
+  logic        [               CYCLE_NS_W-1:0]                pend_cycle;
+  logic        [               INTERVAL_W-1:0]                pend_ext;
+  logic        [                    LEN_W-1:0]                pend_len;
+  logic        [                FLAT_NS_W-1:0]                pend_base_flat;
+  logic        [                    LEN_W-1:0]                pend_exec_len;
+  logic        [              NUM_CLASSES-1:0][   OPEN_W-1:0] pend_window;
 
   // List change
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                           queued;
+  logic                                                       queued;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                           passed;
-  logic          [  FLAT_NS_W-1:0]                ext_lead;
-  logic          [            1:0]                change_id;
-  logic          [  FLAT_NS_W-1:0]                ref_time;
-  logic          [  FLAT_NS_W-1:0]                change_time;
-  logic          [NUM_CLASSES-1:0][FLAT_NS_W-1:0] new_close;
-  logic                                           known;
-  logic                                           unknown;
-  change_e                                        change_view;
-  logic                                           cancel;
-  logic                                           withdraw;
-  logic                                           change_wait;
-  logic                                           pending;
+  logic                                                       passed;
+  logic        [                FLAT_NS_W-1:0]                ext_lead;
+  logic        [                          1:0]                change_id;
+  logic        [                FLAT_NS_W-1:0]                ref_time;
+  logic        [                FLAT_NS_W-1:0]                change_time;
+  logic        [              NUM_CLASSES-1:0][FLAT_NS_W-1:0] new_close;
+  logic                                                       known;
+  logic                                                       unknown;
+  change_e                                                    change_view;
+  logic                                                       cancel;
+  logic                                                       withdraw;
+  logic                                                       change_wait;
+  logic                                                       pending;
 
   // Cycle timer and list execute
-  exec_state_e                                    exec_state;
-  logic          [  FLAT_NS_W-1:0]                cycle_end;
-  logic          [  FLAT_NS_W-1:0]                nominal_end;
-  logic          [  FLAT_NS_W-1:0]                cycle_start;
-  logic          [  FLAT_NS_W-1:0]                entry_end;
-  logic                                           final_cycle;
-  logic          [GCL_INDEX_W-1:0]                index;
-  logic                                           last;
-  logic          [NUM_CLASSES-1:0]                cur_gates;
-  logic          [NUM_CLASSES-1:0][   OPEN_W-1:0] cur_open;
-  logic          [NUM_CLASSES-1:0][FLAT_NS_W-1:0] cur_opening;
-  logic                                           run_joins;
-  logic                                           wrap_due;
-  logic                                           advance_due;
-  logic                                           do_cut;
-  logic                                           do_wrap;
-  logic                                           do_advance;
-  logic                                           swap_at_wrap;
-  logic                                           swap_now;
-  logic                                           swap;
-  logic                                           lagging;
-  logic                                           jump;
+  exec_state_e                                                exec_state;
+  logic        [                FLAT_NS_W-1:0]                cycle_end;
+  logic        [                FLAT_NS_W-1:0]                nominal_end;
+  logic        [                FLAT_NS_W-1:0]                cycle_start;
+  logic        [                FLAT_NS_W-1:0]                entry_end;
+  logic                                                       final_cycle;
+  logic        [              GCL_INDEX_W-1:0]                index;
+  logic                                                       last;
+  logic        [              NUM_CLASSES-1:0]                cur_gates;
+  logic        [              NUM_CLASSES-1:0][   OPEN_W-1:0] cur_open;
+  logic        [              NUM_CLASSES-1:0][FLAT_NS_W-1:0] cur_opening;
+  logic                                                       run_joins;
+  logic                                                       wrap_due;
+  logic                                                       advance_due;
+  logic                                                       do_cut;
+  logic                                                       do_wrap;
+  logic                                                       do_advance;
+  logic                                                       swap_at_wrap;
+  logic                                                       swap_now;
+  logic                                                       swap;
+  logic                                                       lagging;
+  logic                                                       jump;
 
   // Next cycle, computed ahead of the wrap
-  logic          [  FLAT_NS_W-1:0]                next_nominal;
-  logic          [  FLAT_NS_W-1:0]                next_nominal_q;
-  logic          [  FLAT_NS_W-1:0]                next_extended;
-  logic          [  FLAT_NS_W-1:0]                next_end;
-  logic                                           next_final;
-  logic          [  FLAT_NS_W-1:0]                current_extended;
-  logic                                           cut_early;
-  logic                                           cut_ready;
-  logic          [            2:0]                next_wait;
-  logic                                           disturb;
+  logic        [                FLAT_NS_W-1:0]                next_nominal;
+  logic        [                FLAT_NS_W-1:0]                next_nominal_q;
+  logic        [                FLAT_NS_W-1:0]                next_extended;
+  logic        [                FLAT_NS_W-1:0]                next_end;
+  logic                                                       next_final;
+  logic        [                FLAT_NS_W-1:0]                current_extended;
+  logic                                                       cut_early;
+  logic                                                       cut_ready;
+  logic        [                          2:0]                next_wait;
+  logic                                                       disturb;
 
   // Re-derivation
-  sync_state_e                                    sync_state;
-  logic                                           settle;
-  logic          [            2:0]                blank;
-  logic                                           jumped;
-  logic                                           catching;
-  logic          [$clog2(CATCH_UP_CYCLES+1)-1:0]  catch_left;
-  logic          [            2:0]                flush;
-  logic                                           stepped;
+  sync_state_e                                                sync_state;
+  logic                                                       settle;
+  logic        [                          2:0]                blank;
+  logic                                                       jumped;
+  logic                                                       catching;
+  logic        [$clog2(CATCH_UP_CYCLES+1)-1:0]                catch_left;
+  logic        [                          2:0]                flush;
+  logic                                                       stepped;
 
   // Banks
-  logic                                           rd_en;
-  logic          [GCL_INDEX_W-1:0]                rd_addr;
-  gcl_entry_t                                     bank_data        [2];
-  gcl_entry_t                                     loaded;
-  logic                                           bank_wr_en       [2];
+  logic                                                       rd_en;
+  logic        [              GCL_INDEX_W-1:0]                rd_addr;
+  gcl_entry_t                                                 bank_data         [2];
+  gcl_entry_t                                                 loaded;
+  logic                                                       bank_wr_en        [2];
 
   // Operational entry reads from the register block
-  logic                                           oper_rd_waiting;
-  logic          [GCL_INDEX_W-1:0]                oper_rd_index;
-  logic                                           oper_rd_go;
-  logic                                           oper_rd_done;
-  logic                                           oper_rd_bank;
-  logic                                           oper_rd_inside;
+  logic                                                       oper_rd_waiting;
+  logic        [              GCL_INDEX_W-1:0]                oper_rd_index;
+  logic                                                       oper_rd_go;
+  logic                                                       oper_rd_done;
+  logic                                                       oper_rd_bank;
+  logic                                                       oper_rd_inside;
 
   // Gates while no list runs
-  logic          [NUM_CLASSES-1:0]                admin_force_q;
-  logic          [NUM_CLASSES-1:0]                admin_closing_q;
-  logic          [  FLAT_NS_W-1:0]                admin_due;
-  logic          [NUM_CLASSES-1:0][FLAT_NS_W-1:0] admin_open;
-  logic                                           admin_stepped;
+  logic        [              NUM_CLASSES-1:0]                admin_force_q;
+  logic        [              NUM_CLASSES-1:0]                admin_closing_q;
+  logic        [                FLAT_NS_W-1:0]                admin_due;
+  logic        [              NUM_CLASSES-1:0][FLAT_NS_W-1:0] admin_open;
+  logic                                                       admin_stepped;
 
   // Longest windows while a change is pending
-  logic                                           pend_window_valid;
-  logic                                           pend_building;
+  logic                                                       pend_window_valid;
+  logic                                                       pend_building;
 
   // Commit build
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                           build_busy;
+  logic                                                       build_busy;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                           build_wr_en;
-  logic          [GCL_INDEX_W-1:0]                build_wr_addr;
-  gcl_entry_t                                     build_wr_data;
+  logic                                                       build_wr_en;
+  logic        [              GCL_INDEX_W-1:0]                build_wr_addr;
+  gcl_entry_t                                                 build_wr_data;
 
   // Boundary search, shared by the list change and the re-derivation
-  logic                                           search_start;
-  logic                                           search_abort;
-  logic                                           search_busy;
-  logic                                           search_done;
-  logic          [  FLAT_NS_W-1:0]                search_at;
-  logic          [  FLAT_NS_W-1:0]                search_base;
-  logic          [ CYCLE_NS_W-1:0]                search_cycle;
-  logic          [  FLAT_NS_W-1:0]                search_floor;
-  logic          [  FLAT_NS_W-1:0]                search_ceil;
-  logic                                           search_for_sync;
-  logic                                           sync_go;
-  logic                                           change_go;
+  logic                                                       search_start;
+  logic                                                       search_abort;
+  logic                                                       search_busy;
+  logic                                                       search_done;
+  logic        [                FLAT_NS_W-1:0]                search_at;
+  logic        [                FLAT_NS_W-1:0]                search_base;
+  logic        [               CYCLE_NS_W-1:0]                search_cycle;
+  logic        [                FLAT_NS_W-1:0]                search_floor;
+  logic        [                FLAT_NS_W-1:0]                search_ceil;
+  logic                                                       search_for_sync;
+  logic                                                       sync_go;
+  logic                                                       change_go;
 
   // Register the lead time, time ahead and the margins taken from them
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       lead        <= '0;
-      ahead_q  <= '0;
-      lead_guard <= '0;
-      commit_lead  <= '0;
-      lead_sync  <= '0;
+      ahead_q     <= '0;
+      lead_guard  <= '0;
+      commit_lead <= '0;
+      lead_sync   <= '0;
       stepped     <= 1'b0;
     end else begin
       lead        <= ahead_flat.ns + LEAD_NS;
-      ahead_q  <= ahead_flat.ns;
-      lead_guard <= ahead_flat.ns + (LEAD_NS + CHANGE_GUARD_NS);
-      commit_lead  <= ahead_flat.ns + COMMIT_LEAD_NS;
-      lead_sync  <= ahead_flat.ns + (LEAD_NS + SYNC_LEAD_NS);
+      ahead_q     <= ahead_flat.ns;
+      lead_guard  <= ahead_flat.ns + (LEAD_NS + CHANGE_GUARD_NS);
+      commit_lead <= ahead_flat.ns + COMMIT_LEAD_NS;
+      lead_sync   <= ahead_flat.ns + (LEAD_NS + SYNC_LEAD_NS);
       stepped     <= ahead_stepped;
     end
   end

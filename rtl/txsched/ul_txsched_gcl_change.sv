@@ -4,56 +4,56 @@ module ul_txsched_gcl_change
   import ul_pkg::*;
   import ul_txsched_gcl_pkg::*;
 (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-           ul_cfg_if.txsched                         cfg,
+    input logic             clk,
+    input logic             rst_n,
+          ul_cfg_if.txsched cfg,
 
     // Time ahead of this cycle, and the registered lead time with its margins
-    input  logic            [  FLAT_NS_W-1:0]        ahead_ns,
-    input  logic            [  FLAT_NS_W-1:0]        ahead_q,
-    input  logic            [  FLAT_NS_W-1:0]        lead,
-    input  logic            [  FLAT_NS_W-1:0]        lead_guard,
-    input  logic            [  FLAT_NS_W-1:0]        commit_ref,
-    input  logic                                     stepped,
+    input logic [FLAT_NS_W-1:0] ahead_ns,
+    input logic [FLAT_NS_W-1:0] ahead_q,
+    input logic [FLAT_NS_W-1:0] lead,
+    input logic [FLAT_NS_W-1:0] lead_guard,
+    input logic [FLAT_NS_W-1:0] commit_ref,
+    input logic                 stepped,
 
     // Engine side
-    input  logic                                     swap,
-    input  logic            [  FLAT_NS_W-1:0]        ext_lead,
-    output logic                                     change_wait,
-    input  logic                                     change_go,
-    input  logic                                     search_done,
-    input  logic                                     search_for_sync,
-    input  logic            [  FLAT_NS_W-1:0]        search_ceil,
+    input  logic                 swap,
+    input  logic [FLAT_NS_W-1:0] ext_lead,
+    output logic                 change_wait,
+    input  logic                 change_go,
+    input  logic                 search_done,
+    input  logic                 search_for_sync,
+    input  logic [FLAT_NS_W-1:0] search_ceil,
 
     // Change state
-    output logic                                     known,
-    output logic                                     unknown,
-    output logic                                     queued,
-    output logic                                     passed,
-    output logic                                     cancel,
-    output logic                                     withdraw,
-    output logic            [            1:0]        change_id,
-    output logic            [  FLAT_NS_W-1:0]        ref_time,
-    output logic            [  FLAT_NS_W-1:0]        change_time,
-    output logic            [NUM_CLASSES-1:0][FLAT_NS_W-1:0] new_close,
-    output logic                                     pending,
+    output logic                                  known,
+    output logic                                  unknown,
+    output logic                                  queued,
+    output logic                                  passed,
+    output logic                                  cancel,
+    output logic                                  withdraw,
+    output logic [            1:0]                change_id,
+    output logic [  FLAT_NS_W-1:0]                ref_time,
+    output logic [  FLAT_NS_W-1:0]                change_time,
+    output logic [NUM_CLASSES-1:0][FLAT_NS_W-1:0] new_close,
+    output logic                                  pending,
 
     // Pending list
-    output ptp_time_t                                pend_base,
-    output logic            [ CYCLE_NS_W-1:0]        pend_cycle,
-    output logic            [ INTERVAL_W-1:0]        pend_ext,
-    output logic            [      LEN_W-1:0]        pend_len,
-    output logic            [  FLAT_NS_W-1:0]        pend_base_flat,
-    output logic            [      LEN_W-1:0]        pend_exec_len,
-    output logic            [NUM_CLASSES-1:0][OPEN_W-1:0] pend_window,
-    output logic                                     pend_building,
-    output logic                                     pend_window_valid,
+    output ptp_time_t                               pend_base,
+    output logic      [ CYCLE_NS_W-1:0]             pend_cycle,
+    output logic      [ INTERVAL_W-1:0]             pend_ext,
+    output logic      [      LEN_W-1:0]             pend_len,
+    output logic      [  FLAT_NS_W-1:0]             pend_base_flat,
+    output logic      [      LEN_W-1:0]             pend_exec_len,
+    output logic      [NUM_CLASSES-1:0][OPEN_W-1:0] pend_window,
+    output logic                                    pend_building,
+    output logic                                    pend_window_valid,
 
     // Pending bank writes
-    output logic                                     build_busy,
-    output logic                                     build_wr_en,
-    output logic            [GCL_INDEX_W-1:0]        build_wr_addr,
-    output gcl_entry_t                               build_wr_data
+    output logic                         build_busy,
+    output logic                         build_wr_en,
+    output logic       [GCL_INDEX_W-1:0] build_wr_addr,
+    output gcl_entry_t                   build_wr_data
 );
 
   typedef enum logic [2:0] {
@@ -66,27 +66,27 @@ module ul_txsched_gcl_change
     CHANGE_SET
   } change_state_e;
 
-  change_state_e                                  change_state;
-  logic                                           reached;
-  logic                                           passed_q;
-  logic                                           locked;
-  logic                                           commit_now;
-  logic                                           status_passed;
-  logic                                           status_q;
-  logic                                           swapped_early;
-  logic          [  FLAT_NS_W-1:0]                swapped_time;
-  logic          [  FLAT_NS_W-1:0]                lock_at;
-  logic          [  FLAT_NS_W-1:0]                change_lead;
-  logic          [  FLAT_NS_W-1:0]                candidate;
-  logic          [NUM_CLASSES-1:0][   OPEN_W-1:0] pend_first;
-  logic                                           start_queued;
-  logic                                           build_start;
-  logic                                           build_abort;
-  logic                                           build_done;
-  logic          [  FLAT_NS_W-1:0]                build_base_flat;
-  logic          [      LEN_W-1:0]                build_exec_len;
-  logic          [NUM_CLASSES-1:0][   OPEN_W-1:0] build_first;
-  logic          [NUM_CLASSES-1:0][   OPEN_W-1:0] build_window;
+  change_state_e                               change_state;
+  logic                                        reached;
+  logic                                        passed_q;
+  logic                                        locked;
+  logic                                        commit_now;
+  logic                                        status_passed;
+  logic                                        status_q;
+  logic                                        swapped_early;
+  logic          [  FLAT_NS_W-1:0]             swapped_time;
+  logic          [  FLAT_NS_W-1:0]             lock_at;
+  logic          [  FLAT_NS_W-1:0]             change_lead;
+  logic          [  FLAT_NS_W-1:0]             candidate;
+  logic          [NUM_CLASSES-1:0][OPEN_W-1:0] pend_first;
+  logic                                        start_queued;
+  logic                                        build_start;
+  logic                                        build_abort;
+  logic                                        build_done;
+  logic          [  FLAT_NS_W-1:0]             build_base_flat;
+  logic          [      LEN_W-1:0]             build_exec_len;
+  logic          [NUM_CLASSES-1:0][OPEN_W-1:0] build_first;
+  logic          [NUM_CLASSES-1:0][OPEN_W-1:0] build_window;
 
   // Once time ahead reaches the lock time of a known change, admin writes no longer cancel it and
   // commits wait. Frames released before the lock end before the old list could differ from it.
@@ -129,7 +129,7 @@ module ul_txsched_gcl_change
     end
   end
 
-  assign pending = unknown || (known && !status_passed) || swapped_early;
+  assign pending      = unknown || (known && !status_passed) || swapped_early;
 
   // A commit that meets a locked change waits for the swap
   assign commit_now   = cfg.gcl_commit && !locked;

@@ -96,7 +96,7 @@ module ul_txsched_gcl_close
         s1_boundary <= change_time;
       end
 
-      s1_gates <= running ? gates : admin_gates;
+      s1_gates   <= running ? gates : admin_gates;
       s1_opening <= running ? opening : admin_opening;
       s1_running <= running;
       for (int c = 0; c < NUM_CLASSES; c++) begin

@@ -4,18 +4,18 @@ module ul_txsched_gcl_nolist
   import ul_pkg::*;
   import ul_txsched_gcl_pkg::*;
 (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  logic            [NUM_CLASSES-1:0]        gates,
-    input  logic            [  FLAT_NS_W-1:0]        ahead_ns,
-    input  logic            [  FLAT_NS_W-1:0]        lead,
-    input  logic                                     ahead_stepped,
-    input  logic                                     stepped,
-    output logic            [NUM_CLASSES-1:0]        force_gates,
-    output logic            [NUM_CLASSES-1:0]        closing,
-    output logic            [  FLAT_NS_W-1:0]        due,
-    output logic            [NUM_CLASSES-1:0][FLAT_NS_W-1:0] opening,
-    output logic                                     step_recent
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic [NUM_CLASSES-1:0]                gates,
+    input  logic [  FLAT_NS_W-1:0]                ahead_ns,
+    input  logic [  FLAT_NS_W-1:0]                lead,
+    input  logic                                  ahead_stepped,
+    input  logic                                  stepped,
+    output logic [NUM_CLASSES-1:0]                force_gates,
+    output logic [NUM_CLASSES-1:0]                closing,
+    output logic [  FLAT_NS_W-1:0]                due,
+    output logic [NUM_CLASSES-1:0][FLAT_NS_W-1:0] opening,
+    output logic                                  step_recent
 );
 
   // Cycles the close pipeline holds openings from before a step

@@ -3,19 +3,19 @@
 module ul_rxmac_chk
   import ul_pkg::*;
 (
-  input logic        clk,
-  input logic        rst_n,
-  input logic        clear,
-  input logic        in_valid,
-  input logic [1:0]  state,
-  input logic        tail_pending,
-  input logic        asm_valid,
-  input logic        asm_last,
-  input logic [3:0]  asm_nbytes,
-  input logic        stream_valid,
-  input logic        stream_first,
-  input logic        stream_last,
-  input logic [3:0]  stream_nbytes
+    input logic       clk,
+    input logic       rst_n,
+    input logic       clear,
+    input logic       in_valid,
+    input logic [1:0] state,
+    input logic       tail_pending,
+    input logic       asm_valid,
+    input logic       asm_last,
+    input logic [3:0] asm_nbytes,
+    input logic       stream_valid,
+    input logic       stream_first,
+    input logic       stream_last,
+    input logic [3:0] stream_nbytes
 );
 
   localparam logic [1:0] STATE_DATA = 2'd2;

@@ -3,31 +3,31 @@
 module ul_secy_rx_chk
   import ul_pkg::*;
 (
-  input logic         clk,
-  input logic         rst_n,
-  input logic         word_push,
-  input logic         word_in_ready,
-  input logic         gh_push,
-  input logic         gh_in_ready,
-  input logic         tag_push,
-  input logic         tag_in_ready,
-  input logic         rec_push,
-  input logic         rec_in_ready,
-  input logic [3:0]   frame_count,
-  input logic         blk_valid,
-  input logic         blk_ready,
-  input logic         blk_ctx,
-  input logic [31:0]  blk_counter,
-  input logic         gh_valid,
-  input logic         gh_ready,
-  input logic [127:0] gh_data,
-  input logic         gh_last,
-  input logic         rec_valid,
-  input logic         rec_ready,
-  input logic         rd_valid,
-  input logic         rd_ready,
-  input logic         rd_data_valid,
-  input logic         line_write
+    input logic         clk,
+    input logic         rst_n,
+    input logic         word_push,
+    input logic         word_in_ready,
+    input logic         gh_push,
+    input logic         gh_in_ready,
+    input logic         tag_push,
+    input logic         tag_in_ready,
+    input logic         rec_push,
+    input logic         rec_in_ready,
+    input logic [  3:0] frame_count,
+    input logic         blk_valid,
+    input logic         blk_ready,
+    input logic         blk_ctx,
+    input logic [ 31:0] blk_counter,
+    input logic         gh_valid,
+    input logic         gh_ready,
+    input logic [127:0] gh_data,
+    input logic         gh_last,
+    input logic         rec_valid,
+    input logic         rec_ready,
+    input logic         rd_valid,
+    input logic         rd_ready,
+    input logic         rd_data_valid,
+    input logic         line_write
 );
 
   // Internal FIFOs never overflow
@@ -42,9 +42,17 @@ module ul_secy_rx_chk
 
   // Keystream and GHASH requests hold until taken
   assert property (@(posedge clk) disable iff (!rst_n)
-    blk_valid && !blk_ready |=> blk_valid && $stable(blk_ctx) && $stable(blk_counter));
+    blk_valid && !blk_ready |=> blk_valid && $stable(
+      blk_ctx
+  ) && $stable(
+      blk_counter
+  ));
   assert property (@(posedge clk) disable iff (!rst_n)
-    gh_valid && !gh_ready |=> gh_valid && $stable(gh_data) && $stable(gh_last));
+    gh_valid && !gh_ready |=> gh_valid && $stable(
+      gh_data
+  ) && $stable(
+      gh_last
+  ));
 
   // Buffer reads: writes first, data exactly RXBUF_RD_LATENCY cycles after acceptance
   assert property (@(posedge clk) disable iff (!rst_n) line_write |-> !rd_ready);

@@ -1,15 +1,15 @@
 // ul_secy_rx_parse assertions
 
 module ul_secy_rx_parse_chk (
-  input logic clk,
-  input logic rst_n,
-  input logic clear,
-  input logic in_valid,
-  input logic in_first,
-  input logic in_last,
-  input logic room,
-  input logic in_frame,
-  input logic arrive_active
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input logic in_valid,
+    input logic in_first,
+    input logic in_last,
+    input logic room,
+    input logic in_frame,
+    input logic arrive_active
 );
 
   // Track the arriving frame from the stream alone

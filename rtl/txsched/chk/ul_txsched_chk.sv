@@ -77,26 +77,26 @@ module ul_txsched_chk
 
   typedef logic [FLAT_NS_W+FRAC_W:0] wide_t;
 
-  logic       [  FLAT_NS_W-1:0] lead_history [LEAD_AGE];
-  logic       [SLEW_LEFT_W-1:0] slew_long    [LEAD_AGE];
-  wide_t                        report_lead;
-  wide_t                        slot_time;
-  logic                         lead_slewing;
-  logic                         ahead_stepped_seen;
-  int unsigned                  step_age;
+  logic        [  FLAT_NS_W-1:0] lead_history       [LEAD_AGE];
+  logic        [SLEW_LEFT_W-1:0] slew_long          [LEAD_AGE];
+  wide_t                         report_lead;
+  wide_t                         slot_time;
+  logic                          lead_slewing;
+  logic                          ahead_stepped_seen;
+  int unsigned                   step_age;
 
-  flat_time_t                   ahead_history[HISTORY];
-  logic       [NUM_CLASSES-1:0] open_history [HISTORY];
-  logic       [  FLAT_NS_W-1:0] close_history[HISTORY] [NUM_CLASSES];
-  logic       [  FLAT_NS_W-1:0] opening_history[HISTORY] [NUM_CLASSES];
-  wide_t                        sfd_bound;
-  wide_t                        opening_bound;
-  logic       [NUM_CLASSES-1:0] qbv_history  [HISTORY];
-  logic       [SLEW_LEFT_W-1:0] slew_history [HISTORY];
-  wide_t                        end_bound;
-  wide_t                        close_bound;
-  logic                         release_qbv;
-  logic                         release_open;
+  flat_time_t                    ahead_history      [ HISTORY];
+  logic        [NUM_CLASSES-1:0] open_history       [ HISTORY];
+  logic        [  FLAT_NS_W-1:0] close_history      [ HISTORY] [NUM_CLASSES];
+  logic        [  FLAT_NS_W-1:0] opening_history    [ HISTORY] [NUM_CLASSES];
+  wide_t                         sfd_bound;
+  wide_t                         opening_bound;
+  logic        [NUM_CLASSES-1:0] qbv_history        [ HISTORY];
+  logic        [SLEW_LEFT_W-1:0] slew_history       [ HISTORY];
+  wide_t                         end_bound;
+  wide_t                         close_bound;
+  logic                          release_qbv;
+  logic                          release_open;
 
   // Phase of the word that carries the SFD of a release in this cycle
   always_comb begin
@@ -135,18 +135,18 @@ module ul_txsched_chk
   // Keep the samples each release was decided on
   always_ff @(posedge clk) begin
     ahead_history[0] <= ahead_flat;
-    open_history[0]  <= gate_open;
+    open_history[0] <= gate_open;
     close_history[0] <= close_ns;
     opening_history[0] <= open_ns;
-    qbv_history[0]   <= qbv_enable;
-    slew_history[0]  <= slew_left;
+    qbv_history[0] <= qbv_enable;
+    slew_history[0] <= slew_left;
     for (int age = 1; age < HISTORY; age++) begin
       ahead_history[age] <= ahead_history[age-1];
-      open_history[age]  <= open_history[age-1];
+      open_history[age] <= open_history[age-1];
       close_history[age] <= close_history[age-1];
       opening_history[age] <= opening_history[age-1];
-      qbv_history[age]   <= qbv_history[age-1];
-      slew_history[age]  <= slew_history[age-1];
+      qbv_history[age] <= qbv_history[age-1];
+      slew_history[age] <= slew_history[age-1];
     end
   end
 
@@ -208,8 +208,13 @@ module ul_txsched_chk
       (rel_valid && release_qbv && !ahead_stepped_seen) |->
       ((lead_slewing || report_lead > slot_time + wide_t'(LEAD_LOW)) &&
        report_lead < slot_time + wide_t'(LEAD_HIGH)))
-  else $error("ul_txsched: gate report of class %0d belongs to a lead time off its slot",
-              $sampled(token.class_id));
+  else
+    $error(
+        "ul_txsched: gate report of class %0d belongs to a lead time off its slot",
+        $sampled(
+            token.class_id
+        )
+    );
 
   // Latest SFD time of the release plus the most it may precede its window's opening
   always_comb begin
@@ -241,8 +246,10 @@ module ul_txsched_chk
   a_gate_opening :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       (rel_valid && release_qbv) |-> (opening_bound < sfd_bound))
-  else $error("ul_txsched: class %0d frame starts too far before its gate opens",
-              $sampled(token.class_id));
+  else
+    $error(
+        "ul_txsched: class %0d frame starts too far before its gate opens", $sampled(token.class_id)
+    );
 
   // Clock-change hold
   a_hold_no_decision :
