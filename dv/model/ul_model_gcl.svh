@@ -8,12 +8,14 @@
   localparam longint UNITS_PER_NS = 64'd1 << 32;
   // Largest increment the clock takes, +1000 ppm
   localparam longint INCR_HIGHEST = 64'd11_006_111_394;
-  // Engine delay D in cycles
-  localparam longint GCL_DELAY_CYCLES = 7;
-  // TOO_LONG margin: D + 6 cycles at the largest increment rounded up, plus 1 ns for the
-  // rounding of the span (35 ns with D = 7)
-  localparam longint TOO_LONG_MARGIN_NS =
-      ((GCL_DELAY_CYCLES + 6) * INCR_HIGHEST + UNITS_PER_NS - 1) / UNITS_PER_NS + 1;
+  // Lead of the gate-list engine over time ahead, in whole ns
+  localparam longint GCL_LEAD_NS = 34;
+  // TOO_LONG margin in ns, for the rounding of the span down to whole ns, at both rates
+  localparam longint TOO_LONG_MARGIN_NS = 1;
+  // Most that an SFD can precede the opening of its window without a slew, in ns to five
+  // decimals
+  localparam real SFD_BEFORE_OPEN_25G_NS = 0.64064;
+  localparam real SFD_BEFORE_OPEN_10G_NS = 2.24224;
   // A change that is committed reaches this far past time ahead, in ns
   localparam longint GCL_REFERENCE_NS = 4_096;
   // Cycles from two cycles after a commit until the change time is known
@@ -28,16 +30,6 @@
   // Gates read closed, and cycle starts can be late, this long after a cancel or replace of a
   // change whose time was known, in ns of time ahead
   localparam longint GCL_DISTURB_NS = 40;
-
-  // Lead after a window opens within which a launch-time frame may complete as GATE:
-  // ceil((D + 3) increments + F), F being 9 byte times at 25 Gb/s and 9.8 at 10 Gb/s, plus
-  // D + 3 ns while a forward slew runs (29 and 34 ns without a slew)
-  function automatic longint gate_lead_ns(bit rate10, bit slewing);
-    longint units;
-    units = (GCL_DELAY_CYCLES + 3) * INCR_HIGHEST
-          + (rate10 ? (49 * ((INCR_HIGHEST * 5) >>> 4)) / 5 : 9 * (INCR_HIGHEST >>> 3));
-    return (units + UNITS_PER_NS - 1) / UNITS_PER_NS + (slewing ? GCL_DELAY_CYCLES + 3 : 0);
-  endfunction
 
   // ---------------------------------------------------------------------
   // Wire length and span
@@ -57,9 +49,26 @@
     return rate10 ? positions * SPAN_10G + SPAN_BASE_10G : positions * SPAN_25G + SPAN_BASE_25G;
   endfunction
 
+  // End bound E = T + S + K of a frame decided with time ahead T, K in ns
+  function automatic mtime_t end_bound(mtime_t ahead, int bytes, bit rate10, longint slew_ns);
+    return ahead + 96'(wire_units(bytes, rate10)) + 96'(slew_ns <<< 32);
+  endfunction
+
+  function automatic longint too_long_margin_ns(bit rate10);
+    return TOO_LONG_MARGIN_NS;
+  endfunction
+
+  // Last whole ns strictly before a time
+  function automatic mtime_t last_ns_before(mtime_t t);
+    mtime_t whole;
+    whole = {t[95:32], 32'h0};
+    return (whole == t) ? whole - {64'd1, 32'h0} : whole;
+  endfunction
+
   // Too long for a longest window of a given number of ns
   function automatic bit too_long_for(int bytes, bit rate10, longint unsigned longest_ns);
-    return longint'(wire_units(bytes, rate10) >>> 32) + TOO_LONG_MARGIN_NS > longint'(longest_ns);
+    return longint'(wire_units(bytes, rate10) >>> 32) + too_long_margin_ns(rate10)
+           > longint'(longest_ns);
   endfunction
 
   // ---------------------------------------------------------------------
@@ -261,9 +270,10 @@
     endfunction
 
     // GCL_ADMIN_GATES written while no list runs, seen by the engine with time ahead at. A set
-    // bit opens its gate at once. Clearing an open gate closes it 4,096 ns later, and moves the
-    // close of every gate still waiting there.
-    function void set_idle(mtime_t at, logic [7:0] value);
+    // bit opens its window at opening, the lead time of the cycle after the write. Clearing an
+    // open gate closes it 4,096 ns after at, and moves the close of every gate still waiting
+    // there.
+    function void set_idle(mtime_t at, mtime_t opening, logic [7:0] value);
       mtime_t next_edge;
       logic [7:0] open;
       logic [7:0] fresh;
@@ -278,6 +288,8 @@
       if (fresh != 0) idle_close = {at[95:32] + 64'(GCL_REFERENCE_NS), 32'h0};
       idle_waiting |= fresh;
       idle_times.push_back(at);
+      idle_values.push_back(open);
+      idle_times.push_back(opening);
       idle_values.push_back(open | value);
       if (idle_waiting != 0) begin
         idle_times.push_back(idle_close);
@@ -533,7 +545,8 @@
       return g[cls] && !closed[cls];
     endfunction
 
-    // End of the open window of a class that holds t (t itself when closed), at most horizon
+    // End of the open window of a class that holds t (t itself when closed), at most horizon.
+    // The no-list gates end at the first change, where the first list opens its own windows.
     function mtime_t close_after(int cls, mtime_t t, mtime_t horizon);
       mtime_t cursor;
       mtime_t next_edge;
@@ -545,6 +558,7 @@
       while (cursor < horizon) begin
         g = gates_at(cursor, next_edge);
         if (!g[cls]) return cursor;
+        if (list_at(cursor) < 0 && changes.size() > 0 && next_edge == changes[0]) return next_edge;
         closed = closed_instant(next_edge);
         if (closed[cls]) return next_edge;
         cursor = next_edge;
@@ -580,41 +594,67 @@
       return 0;
     endfunction
 
-    // Decision for a launch-time frame of a Qbv class. launch is its launch time, start its
-    // /S/ and ahead the time ahead T of its decision (the SFD word). loose is set when GATE is
-    // also a valid outcome: the window opened less than the lead before the launch time, or
-    // the engine falls behind or reads closed after a cancel.
-    function tx_status_e decide(int cls, mtime_t launch, mtime_t start, mtime_t ahead, int bytes,
-                                bit rate10, bit slewing, output bit loose, output string why);
+    // First instant at or after t at which the gate of a class is open, horizon if none
+    // before it. A zero-length entry that closes the class holds it closed for that nanosecond.
+    function mtime_t open_from(int cls, mtime_t t, mtime_t horizon);
+      mtime_t cursor;
+      mtime_t next_edge;
+      logic [7:0] g;
+      logic [7:0] closed;
+      cursor = t;
+      while (cursor < horizon) begin
+        g = gates_at(cursor, next_edge);
+        closed = closed_instant(cursor);
+        if (g[cls] && !closed[cls]) return cursor;
+        if (g[cls]) return cursor + {64'd1, 32'h0};
+        cursor = next_edge;
+      end
+      return horizon;
+    endfunction
+
+    // Start of the window that opens after a closed time, at or after t, horizon if none
+    function mtime_t next_opening(int cls, mtime_t t, mtime_t horizon);
+      mtime_t cursor;
+      cursor = t;
+      if (open_at(cls, cursor)) cursor = close_after(cls, cursor, horizon);
+      if (cursor >= horizon) return horizon;
+      return open_from(cls, cursor, horizon);
+    endfunction
+
+    // Gate check of a frame at a start position: a window of its class holds the last whole
+    // ns before U, the end of the launch times the position owns, and closes at or after the
+    // end bound E. sfd is the position's SFD time and ahead the time ahead T of its decision.
+    // loose is set when GATE is also a valid outcome, because the engine falls behind or reads
+    // closed after a cancel.
+    function tx_status_e decide(int cls, mtime_t sfd, mtime_t high, mtime_t ahead, int bytes,
+                                bit rate10, longint slew_ns, output bit loose, output string why);
       mtime_t stop;
+      mtime_t last;
       mtime_t close;
-      mtime_t lead;
-      longint span;
       loose = 0;
-      span = wire_units(bytes, rate10);
-      stop = ahead + 96'(span);
+      stop = end_bound(ahead, bytes, rate10, slew_ns);
       if (too_long_at(cls, ahead, bytes, rate10)) begin
         bit unlimited;
-        why = $sformatf("span %.3f ns, longest window of class %0d is %0d ns", units_to_ns(span),
-                        cls, reported_window(cls, ahead, unlimited));
+        why = $sformatf("span %.3f ns, longest window of class %0d is %0d ns",
+                        units_to_ns(wire_units(bytes, rate10)), cls,
+                        reported_window(cls, ahead, unlimited));
         return TX_ST_TOO_LONG;
       end
-      if (!open_at(cls, start)) begin
-        why = $sformatf("gate of class %0d closed at /S/ %s", cls, mtime_str(start));
+      last = last_ns_before(high);
+      if (lagging_at(last) || disturbed_near(ahead)) loose = 1;
+      if (!open_at(cls, last)) begin
+        why = $sformatf("gate of class %0d closed at %s, the last ns the position owns (SFD %s)",
+                        cls, mtime_str(last), mtime_str(sfd));
         return TX_ST_GATE;
       end
-      close = close_after(cls, start, stop + 1);
+      close = close_after(cls, last, stop + 1);
       if (close < stop) begin
-        why = $sformatf("end bound %s, gate of class %0d closes at %s", mtime_str(stop), cls,
-                        mtime_str(close));
+        why = $sformatf("end bound %s, gate of class %0d closes at %s (SFD %s)", mtime_str(stop),
+                        cls, mtime_str(close), mtime_str(sfd));
         return TX_ST_GATE;
       end
-      lead = {64'(gate_lead_ns(rate10, slewing)), 32'h0};
-      if ((launch > lead && start > launch - lead && !open_throughout(cls, launch - lead, start))
-          || lagging_at(start) || disturbed_near(ahead)) begin
-        loose = 1;
-      end
-      why = $sformatf("open from %s, end bound %s, close %s", mtime_str(start), mtime_str(stop),
+      why = $sformatf("open at %s, SFD %s, end bound %s, close %s", mtime_str(last),
+                      mtime_str(sfd), mtime_str(stop),
                       close == stop + 1 ? "later" : mtime_str(close));
       return TX_ST_OK;
     endfunction
@@ -632,7 +672,8 @@
   localparam int unsigned ADJUST_CLEAR = 1;
   localparam int unsigned ADJUST_GRANT_TO_AHEAD = 4;
   localparam int unsigned ADJUST_RESUME = 11;
-  // Cycles between two error completions of one class
+  // Cycles between two error completions of one class on an otherwise idle scheduler, exactly,
+  // at both rates
   localparam int unsigned ERROR_RETIRE_CYCLES = 8;
 
   // Valid words in [phase0, cycle), so that consecutive valid words count 0, 1, 2 and so on

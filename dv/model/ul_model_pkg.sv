@@ -272,9 +272,9 @@ package ul_model_pkg;
 
   // Position whose SFD a launch time rounds to: the SFD word cycle and SFD lane
   // (3 for a lane-4 start, 7 for a lane-0 start). At 25 Gb/s the word with time T
-  // and byte time b owns [T + b, T + 5b) for lane 3 and [T + 5b, T + 9b) for
-  // lane 7. At 10 Gb/s each position owns the half-open interval between the
-  // midpoints to its neighbours.
+  // and byte time b owns [T + b, T + 5b) for lane 3 and [T + 5b, T' + b') for
+  // lane 7, T' and b' being those of the next word. At 10 Gb/s each position owns
+  // the half-open interval between the midpoints to its neighbours.
   function automatic void launch_position(ul_clock_model clock, mtime_t launch, bit rate10,
                                           longint phase0, output longint cycle,
                                           output int lane);
@@ -293,18 +293,9 @@ package ul_model_pkg;
           lane = 3;
           return;
         end
-        if (launch >= t + 5 * b && launch < t + 9 * b) begin
+        if (launch >= t + 5 * b && launch < clock.now(c + 1) + 96'(byte_time(clock.incr_at(c + 1), 1'b0))) begin
           cycle = c;
           lane = 7;
-          return;
-        end
-      end
-      // A launch time in the few units between T + 9b and the next word's
-      // T + b belongs to no word by the formula; take the next lane-4 position.
-      for (longint c = base - 3; c <= base + 4; c++) begin
-        if (clock.now(c) + 96'(byte_time(clock.incr_at(c), 1'b0)) > launch) begin
-          cycle = c;
-          lane = 3;
           return;
         end
       end
@@ -336,6 +327,54 @@ package ul_model_pkg;
         end
       end
     end
+  endfunction
+
+  // Position next to a launch position, the later one for step 1 and the earlier one for -1
+  function automatic void neighbour_position(longint cycle, int lane, int step, bit rate10,
+                                             longint phase0, output longint next_cycle,
+                                             output int next_lane);
+    next_cycle = cycle;
+    next_lane = (lane == 3) ? 7 : 3;
+    if (step > 0 && lane == 7) begin
+      next_cycle = cycle + 1;
+      while (!word_valid(next_cycle, rate10, phase0)) next_cycle++;
+    end
+    if (step < 0 && lane == 3) begin
+      next_cycle = cycle - 1;
+      while (!word_valid(next_cycle, rate10, phase0)) next_cycle--;
+    end
+  endfunction
+
+  // SFD time of a launch position
+  function automatic mtime_t position_sfd(ul_clock_model clock, longint cycle, int lane,
+                                          bit rate10);
+    return clock.now(cycle) + 96'(lane) * 96'(byte_time(clock.incr_at(cycle), rate10));
+  endfunction
+
+  // Launch times a position owns, [low, high), in the same way as launch_position
+  function automatic void position_bounds(ul_clock_model clock, longint cycle, int lane,
+                                          bit rate10, longint phase0, output mtime_t low,
+                                          output mtime_t high);
+    longint other_cycle;
+    int other_lane;
+    mtime_t sfd;
+    sfd = position_sfd(clock, cycle, lane, rate10);
+    if (!rate10) begin
+      mtime_t b;
+      b = 96'(byte_time(clock.incr_at(cycle), 1'b0));
+      if (lane == 3) begin
+        low = clock.now(cycle) + b;
+        high = clock.now(cycle) + 5 * b;
+      end else begin
+        low = clock.now(cycle) + 5 * b;
+        high = clock.now(cycle + 1) + 96'(byte_time(clock.incr_at(cycle + 1), 1'b0));
+      end
+      return;
+    end
+    neighbour_position(cycle, lane, -1, rate10, phase0, other_cycle, other_lane);
+    low = (position_sfd(clock, other_cycle, other_lane, rate10) + sfd + 1) >> 1;
+    neighbour_position(cycle, lane, 1, rate10, phase0, other_cycle, other_lane);
+    high = (sfd + position_sfd(clock, other_cycle, other_lane, rate10) + 1) >> 1;
   endfunction
 
   // ---------------------------------------------------------------------

@@ -46,13 +46,16 @@
   logic [7:0] launch_enabled;
   int qbv_loose_cases;
   longint qbv_worst_launch;
+  real qbv_worst_before_open;
   int qbv_decisions_checked;
   int qbv_bytes_checked;
 
   // Cycles from the commit's data handshake to the time ahead that sets its reference time
   localparam int QBV_COMMIT_DELAY = 2;
-  // Cycles from a GCL_ADMIN_GATES write to the time ahead the engine compares it with
+  // Cycles from a GCL_ADMIN_GATES write to the time ahead the engine compares it with, and to
+  // the lead time at which a gate it sets opens its window
   localparam int QBV_ADMIN_GATES_DELAY = 2;
+  localparam int QBV_GATES_OPEN_DELAY = 1;
   // Cycles from an admin write to the time ahead that decides whether it cancels
   localparam int QBV_CANCEL_DELAY = 1;
   // Longest time from an adjustment write to its response: the grant by w + 656, time now
@@ -79,6 +82,8 @@
   `TB_TEST(gcl_cancel_after_lock)
   `TB_TEST(gcl_nolist_gates_write)
   `TB_TEST(gcl_swap_toolong_launch)
+  `TB_TEST(gate_launch_at_open)
+  `TB_TEST(gate_exact_fit)
 
   // ---------------------------------------------------------------------
   // Set-up and stimulus
@@ -93,6 +98,7 @@
     qbv_read_cycles.delete();
     qbv_read_values.delete();
     qbv_worst_launch = 0;
+    qbv_worst_before_open = 0.0;
     qbv_enabled = '0;
     launch_enabled = '0;
     // This group checks gates with its own model
@@ -599,20 +605,6 @@
   // ---------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------
-  // /S/ of a launch position: SFD in lane 7 starts in lane 0 of that word, SFD in lane 3 starts
-  // in lane 4 of the valid word before
-  function automatic mtime_t qbv_launch_start(mtime_t launch, output longint sfd_cycle);
-    longint start_cycle;
-    int lane;
-    bit first;
-    qbv_position(launch, sfd_cycle, lane, first);
-    if (lane == 7) return clock_model.now(sfd_cycle);
-    start_cycle = sfd_cycle - 1;
-    while (!word_valid(start_cycle, rate10, tb_top.pcs_tx.phase0)) start_cycle--;
-    return clock_model.now(start_cycle)
-           + 96'(4 * byte_time(clock_model.incr_at(start_cycle), rate10));
-  endfunction
-
   // Launch position of a launch time. A backward step or a set repeats time, and a frame
   // decided before the step's request leaves at the first occurrence of its launch time.
   function automatic void qbv_position(mtime_t launch, output longint sfd_cycle, output int lane,
@@ -736,18 +728,24 @@
 
       if (p.launch && f.launch_mode == 1) begin
         longint sfd_cycle;
-        mtime_t start;
-        start = qbv_launch_start(p.launch_time, sfd_cycle);
+        int lane;
+        bit first;
+        mtime_t sfd;
+        mtime_t low;
+        mtime_t high;
+        qbv_position(p.launch_time, sfd_cycle, lane, first);
+        sfd = position_sfd(clock_model, sfd_cycle, lane, rate10);
+        position_bounds(clock_model, sfd_cycle, lane, rate10, tb_top.pcs_tx.phase0, low, high);
         late = qbv_late_by_hold(sfd_cycle - longint'(TX_LATENCY), f.gated == 1, qbv_errors_ahead(i));
         if (f.gated == 1) begin
           bit loose_late;
           string why_late;
           qbv_sched.use_late = 0;
-          status = int'(qbv_sched.decide(p.cls, p.launch_time, start, clock_model.now(sfd_cycle),
-                                         f.wire_length, rate10, 1'b0, loose, why));
+          status = int'(qbv_sched.decide(p.cls, sfd, high, clock_model.now(sfd_cycle),
+                                         f.wire_length, rate10, 0, loose, why));
           qbv_sched.use_late = 1;
-          other = int'(qbv_sched.decide(p.cls, p.launch_time, start, clock_model.now(sfd_cycle),
-                                        f.wire_length, rate10, 1'b0, loose_late, why_late));
+          other = int'(qbv_sched.decide(p.cls, sfd, high, clock_model.now(sfd_cycle),
+                                        f.wire_length, rate10, 0, loose_late, why_late));
           qbv_sched.use_late = 0;
           loose |= loose_late;
         end else begin
@@ -844,16 +842,23 @@
                     can_refuse ? (can_fit ? "allow both" : "make it too long") : "let it through");
   endfunction
 
-  // Every byte of a gated frame, /S/ to the end of its gap, lies in an open window of its class
+  // Every byte of a gated frame from its SFD to the end of its gap lies in one open window of
+  // its class, which may open after the SFD within the launch times that its start position
+  // owns, and never by more than the rounding figure of the specification
   function automatic void qbv_check_wire();
     tb_wire_frame by_time[string];
+    real bound_ns;
+    bound_ns = rate10 ? SFD_BEFORE_OPEN_10G_NS : SFD_BEFORE_OPEN_25G_NS;
     foreach (tb_top.pcs_tx.frames[i]) begin
       by_time[$sformatf("%h", tb_top.pcs_tx.frames[i].sfd_time)] = tb_top.pcs_tx.frames[i];
     end
     foreach (qbv_frames[i]) begin
       qbv_frame f;
       tb_wire_frame w;
-      mtime_t first;
+      mtime_t sfd;
+      mtime_t low;
+      mtime_t high;
+      mtime_t owned;
       mtime_t last;
       mtime_t close;
       string key;
@@ -863,27 +868,43 @@
       key = $sformatf("%h", f.post.cpl_time);
       if (!by_time.exists(key)) continue;
       w = by_time[key];
-      first = clock_model.now(w.start_cycle)
-            + 96'(w.start_lane) * 96'(byte_time(clock_model.incr_at(w.start_cycle), rate10));
+      sfd = position_sfd(clock_model, w.sfd_cycle, w.sfd_lane, rate10);
+      position_bounds(clock_model, w.sfd_cycle, w.sfd_lane, rate10, tb_top.pcs_tx.phase0, low, high);
+      owned = last_ns_before(high);
       last = clock_model.now(w.end_cycle)
            + 96'(w.end_lane + GAP_BYTES) * 96'(byte_time(clock_model.incr_at(w.end_cycle), rate10));
       qbv_bytes_checked += w.data.size() + PREAMBLE_BYTES + GAP_BYTES;
       in_window = 0;
       for (int v = 0; v < 2 && !in_window; v++) begin
         qbv_sched.use_late = v[0];
-        if (qbv_sched.open_at(f.post.cls, first) && qbv_sched.close_after(f.post.cls, first, last + 1) > last) in_window = 1;
+        if (qbv_sched.open_at(f.post.cls, owned) && qbv_sched.close_after(f.post.cls, owned, last + 1) > last) begin
+          in_window = 1;
+        end
       end
       qbv_sched.use_late = 0;
-      if (in_window) continue;
-      if (!qbv_sched.open_at(f.post.cls, first)) begin
-        fail($sformatf("cookie %0d class %0d: /S/ at %s (cycle %0d lane %0d) while its gate is closed",
-                       f.post.cookie, f.post.cls, mtime_str(first), w.start_cycle, w.start_lane));
+      if (!in_window) begin
+        if (!qbv_sched.open_at(f.post.cls, owned)) begin
+          fail($sformatf("cookie %0d class %0d: SFD at %s (cycle %0d lane %0d), its gate is closed at %s",
+                         f.post.cookie, f.post.cls, mtime_str(sfd), w.sfd_cycle, w.sfd_lane, mtime_str(owned)));
+          continue;
+        end
+        close = qbv_sched.close_after(f.post.cls, owned, last + 1);
+        fail($sformatf("cookie %0d class %0d: the gap ends at %s, %.3f ns after the gate closed at %s (SFD at %s, %0d bytes)",
+                       f.post.cookie, f.post.cls, mtime_str(last), units_to_ns(mtime_diff(last, close)),
+                       mtime_str(close), mtime_str(sfd), w.data.size()));
         continue;
       end
-      close = qbv_sched.close_after(f.post.cls, first, last + 1);
-      fail($sformatf("cookie %0d class %0d: the gap ends at %s, %.3f ns after the gate closed at %s (/S/ at %s, %0d bytes)",
-                     f.post.cookie, f.post.cls, mtime_str(last), units_to_ns(mtime_diff(last, close)),
-                     mtime_str(close), mtime_str(first), w.data.size()));
+
+      // SFD ahead of the opening
+      if (!qbv_sched.open_at(f.post.cls, sfd)) begin
+        real ahead_ns;
+        ahead_ns = units_to_ns(mtime_diff(qbv_sched.open_from(f.post.cls, sfd, high), sfd));
+        if (ahead_ns > qbv_worst_before_open) qbv_worst_before_open = ahead_ns;
+        if (ahead_ns > bound_ns + 0.000005) begin
+          fail($sformatf("cookie %0d class %0d: SFD at %s, %.5f ns before its window opens, the specification allows %.5f ns",
+                         f.post.cookie, f.post.cls, mtime_str(sfd), ahead_ns, bound_ns));
+        end
+      end
     end
   endfunction
 
@@ -970,10 +991,10 @@
   function automatic void qbv_report();
     int counts[8];
     foreach (qbv_frames[i]) if (qbv_frames[i].post.done) counts[qbv_frames[i].post.status % 8]++;
-    $display("%s: %0d frames: %0d OK, %0d LATE, %0d GATE, %0d TOO_LONG; %0d decisions checked, %0d where the rules allow either outcome, %0d gated wire bytes checked, worst SFD distance from launch %.5f ns",
+    $display("%s: %0d frames: %0d OK, %0d LATE, %0d GATE, %0d TOO_LONG; %0d decisions checked, %0d where the rules allow either outcome, %0d gated wire bytes checked, worst SFD distance from launch %.5f ns, worst SFD ahead of its window %.5f ns",
              name, qbv_frames.size(), counts[TX_ST_OK], counts[TX_ST_LATE], counts[TX_ST_GATE],
              counts[TX_ST_TOO_LONG], qbv_decisions_checked, qbv_loose_cases, qbv_bytes_checked,
-             units_to_ns(qbv_worst_launch));
+             units_to_ns(qbv_worst_launch), qbv_worst_before_open);
   endfunction
 
   // ---------------------------------------------------------------------
@@ -1473,12 +1494,12 @@
     qbv_send(7, 1'b1, ns_after(qbv_now(), 6_500), 200, 1'b0, 0, f, TX_ST_OK, "class 7 not gated");
     qbv_wait_until(ns_after(qbv_now(), 8_000));
     tb_top.sw.csr_write(REG_GCL_ADMIN_GATES, 32'h40);
-    qbv_sched.set_idle(clock_model.now(tb_top.csr.write_cycle + QBV_ADMIN_GATES_DELAY + AHEAD_CYCLES), 8'h40);
+    qbv_idle_gates(8'h40);
     qbv_send(6, 1'b1, ns_after(qbv_now(), 6_000), 200, 1'b0, 0, f, TX_ST_OK, "admin gates open");
     qbv_wait_until(ns_after(qbv_now(), 8_000));
     qbv_check_oper("no list");
     tb_top.sw.csr_write(REG_GCL_ADMIN_GATES, 32'h00);
-    qbv_sched.set_idle(clock_model.now(tb_top.csr.write_cycle + QBV_ADMIN_GATES_DELAY + AHEAD_CYCLES), 8'h00);
+    qbv_idle_gates(8'h00);
 
     // Class 6 open 2 us in a 5 us cycle
     l = qbv_list(round_us(ns_after(qbv_now(), 20_000)), 5_000, '{8'h00, 8'h40, 8'h00},
@@ -1531,6 +1552,172 @@
       cycle_start = ns_after(cycle_start, 5_000);
       qbv_send(6, 1'b1, launch_for_start(ns_after(cycle_start, 50)), frame_for_span(200), 1'b0, 0, f,
                TX_ST_OK, "after the too-long frame");
+    end
+    qbv_check_all();
+  endtask
+
+  // Launch position of a launch time, with its SFD time
+  function automatic mtime_t qbv_position_sfd(mtime_t launch, output longint cycle, output int lane);
+    launch_position(clock_model, launch, rate10, tb_top.pcs_tx.phase0, cycle, lane);
+    return position_sfd(clock_model, cycle, lane, rate10);
+  endfunction
+
+  // SFD time of the last launch position whose end bound lies at or before a close
+  function automatic mtime_t qbv_last_fit(mtime_t close, int bytes);
+    longint cycle;
+    int lane;
+    longint next_cycle;
+    int next_lane;
+    void'(qbv_position_sfd(close - 96'(wire_units(bytes, rate10)), cycle, lane));
+
+    // Walk back while the end bound passes the close, then forward while the next fits
+    while (end_bound(clock_model.now(cycle), bytes, rate10, 0) > close) begin
+      neighbour_position(cycle, lane, -1, rate10, tb_top.pcs_tx.phase0, cycle, lane);
+    end
+    forever begin
+      neighbour_position(cycle, lane, 1, rate10, tb_top.pcs_tx.phase0, next_cycle, next_lane);
+      if (end_bound(clock_model.now(next_cycle), bytes, rate10, 0) > close) break;
+      cycle = next_cycle;
+      lane = next_lane;
+    end
+    return position_sfd(clock_model, cycle, lane, rate10);
+  endfunction
+
+  // SFD time of the position next to the one that owns a launch time
+  function automatic mtime_t qbv_neighbour_sfd(mtime_t launch, int step);
+    longint cycle;
+    int lane;
+    void'(qbv_position_sfd(launch, cycle, lane));
+    neighbour_position(cycle, lane, step, rate10, tb_top.pcs_tx.phase0, cycle, lane);
+    return position_sfd(clock_model, cycle, lane, rate10);
+  endfunction
+
+  // Set the clock rate from +ppb, with a time read to show when it took effect
+  task automatic qbv_rate_from_plusarg();
+    longint ppb;
+    ppb = 0;
+    void'($value$plusargs("ppb=%d", ppb));
+    if (ppb != 0) begin
+      qbv_adjust("rate", ppb);
+      qbv_read_time();
+    end
+    while (rate10 && tb_top.pcs_tx.phase0 < 0) @(posedge clk);
+    $display("%s: %s, rate %0d ppb", name, rate10 ? "10 Gb/s" : "25 Gb/s", ppb);
+  endtask
+
+  // Launch-time frames at the opening of a window, 1 ns after it, and with the end of the gap
+  // at its close, in a window of two entries and one across the cycle boundary. One position
+  // before the opening or past the close completes as GATE.
+  task automatic test_gate_launch_at_open();
+    mtime_t change;
+    ul_gate_list l;
+    int lengths[4] = '{60, 1496, 1996, 1996};
+    bit secure[4] = '{0, 0, 0, 1};
+    string kinds[5] = '{"at the opening", "1 ns after the opening", "ending at the close",
+                        "one position before the opening", "one position past the close"};
+    int count;
+    set_memory_random(0);
+    qbv_start();
+    tx_macsec_all_scs();
+    qbv_rate_from_plusarg();
+    qbv_ring(6, 1'b1, 1'b1);
+
+    // Class 6 open from 3 us to 6 us over two entries, and from 8 us to 1 us of the next cycle
+    l = qbv_list(round_us(ns_after(qbv_now(), 20_000)), 10_000, '{8'h40, 8'h00, 8'h40, 8'h41, 8'h00, 8'h40},
+                 '{1_000, 2_000, 1_500, 1_500, 2_000, 2_000});
+    qbv_install(l, change);
+
+    count = 0;
+    foreach (lengths[size]) begin
+      int bytes;
+      bytes = wire_bytes(lengths[size], secure[size], secy_model.tx_sc[0].include_sci);
+      foreach (kinds[kind]) begin
+        mtime_t open;
+        mtime_t close;
+        mtime_t launch;
+        qbv_frame f;
+        int cycle_index;
+        cycle_index = 2 + count / 2;
+        open = ns_after(change, 10_000 * cycle_index + ((count % 2) ? 8_000 : 3_000));
+        close = ns_after(open, 3_000);
+        case (kind)
+          0: launch = open;
+          1: launch = ns_after(open, 1);
+          2: launch = qbv_last_fit(close, bytes);
+          3: launch = qbv_neighbour_sfd(open, -1);
+          default: launch = qbv_neighbour_sfd(qbv_last_fit(close, bytes), 1);
+        endcase
+
+        // Post each frame a few microseconds ahead, to keep the page store free
+        qbv_wait_until(ns_after(open, -6_000));
+        qbv_send(6, 1'b1, launch, lengths[size], secure[size], 0, f, (kind < 3) ? TX_ST_OK : TX_ST_GATE,
+                 $sformatf("%0d wire bytes %s", bytes, kinds[kind]));
+        $display("%s: %0d wire bytes %s, window %s to %s, launch %s", name, bytes, kinds[kind],
+                 mtime_str(open), mtime_str(close), mtime_str(launch));
+        count++;
+      end
+    end
+    qbv_check_all();
+    qbv_check_oper("after the frames");
+  endtask
+
+  // A window as long as a frame's span plus the margin of the too-long rule passes it, at the
+  // opening for a launch-time frame and at the first position for a best-effort one. A window
+  // 1 ns shorter makes both TOO_LONG.
+  task automatic test_gate_exact_fit();
+    mtime_t change;
+    int lengths[4] = '{60, 1496, 1996, 1996};
+    bit secure[4] = '{0, 0, 0, 1};
+    set_memory_random(0);
+    qbv_start();
+    tx_macsec_all_scs();
+    qbv_rate_from_plusarg();
+    qbv_ring(6, 1'b1, 1'b1);
+    qbv_ring(5, 1'b0, 1'b1);
+
+    foreach (lengths[size]) begin
+      int bytes;
+      longint fit_ns;
+      bytes = wire_bytes(lengths[size], secure[size], secy_model.tx_sc[0].include_sci);
+      fit_ns = (wire_units(bytes, rate10) >>> 32) + too_long_margin_ns(rate10);
+      for (int shorter = 0; shorter < 2; shorter++) begin
+        ul_gate_list l;
+        longint window;
+        longint cycle_ns;
+        tx_status_e outcome;
+        string text;
+        qbv_frame f;
+        qbv_frame best_effort;
+        window = fit_ns - shorter;
+        cycle_ns = 2 * window + 6_000;
+
+        // Class 6 and class 5 each open for one window of the cycle
+        l = qbv_list(round_us(ns_after(qbv_now(), 15_000)), cycle_ns, '{8'h40, 8'h00, 8'h20, 8'h00},
+                     '{window, 3_000, window, 3_000});
+        qbv_install(l, change);
+        qbv_wait_change(change);
+        outcome = too_long_for(bytes, rate10, window) ? TX_ST_TOO_LONG : TX_ST_OK;
+        text = $sformatf("%0d wire bytes (span %.3f ns) in a window of %0d ns", bytes,
+                         units_to_ns(wire_units(bytes, rate10)), window);
+        $display("%s: %s, model %s", name, text, outcome.name());
+        if (outcome != (shorter ? TX_ST_TOO_LONG : TX_ST_OK)) begin
+          fail($sformatf("%s: the model gives %s, so the margin of the too-long rule is not %0d ns", text,
+                         outcome.name(), too_long_margin_ns(rate10)));
+        end
+        qbv_send(6, 1'b1, ns_after(change, 2 * cycle_ns), lengths[size], secure[size], 0, f, outcome,
+                 {"class 6 at the opening, ", text});
+        qbv_send(5, 1'b0, '0, lengths[size], secure[size], 0, best_effort, outcome,
+                 {"class 5 best effort, ", text});
+
+        // The best-effort frame is sent in its first window, or refused, before the next list
+        qbv_wait_until(ns_after(change, 4 * cycle_ns));
+        tb_top.sw.tx_poll();
+        if (!best_effort.post.done || best_effort.post.status != outcome) begin
+          fail($sformatf("class 5 best effort, %s: %s after four list cycles, model %s", text,
+                         best_effort.post.done ? status_name(best_effort.post.status) : "not completed",
+                         outcome.name()));
+        end
+      end
     end
     qbv_check_all();
   endtask
@@ -1728,9 +1915,13 @@
     longint ppb;
     int lists;
     bit steps;
+    int at_openings;
+    int gated_launches;
     mtime_t change;
     set_memory_random(0);
     qbv_start();
+    at_openings = 0;
+    gated_launches = 0;
     ppb = longint'($urandom_range(2_000_000)) - 1_000_000;
     void'($value$plusargs("ppb=%d", ppb));
     lists = 5;
@@ -1780,9 +1971,23 @@
           macsec = $urandom_range(1);
           sc = int'($urandom_range(7));
           if (launch_enabled[c]) begin
+            mtime_t launch;
             // Launch times spaced by more than a frame, so launch-time frames never meet
             if (next_launch < ns_after(qbv_now(), 6_000)) next_launch = ns_after(qbv_now(), 6_000);
-            qbv_send(c, 1'b1, mtime_add(next_launch, longint'($urandom) <<< 4), length, macsec, sc, f);
+            launch = mtime_add(next_launch, longint'($urandom) <<< 4);
+
+            // Put one launch time in four at the next opening of its class, when one comes soon
+            if (qbv_enabled[c]) gated_launches++;
+            if (qbv_enabled[c] && $urandom_range(3) == 0) begin
+              mtime_t opening;
+              opening = qbv_sched.next_opening(c, next_launch, ns_after(next_launch, 8_000));
+              if (opening < ns_after(next_launch, 8_000)) begin
+                launch = opening;
+                next_launch = opening;
+                at_openings++;
+              end
+            end
+            qbv_send(c, 1'b1, launch, length, macsec, sc, f);
             next_launch = ns_after(next_launch, 2_000 + int'($urandom_range(3_000)));
           end else begin
             qbv_send(c, 1'b0, '0, length, macsec, sc, f);
@@ -1813,6 +2018,8 @@
       $display("%s: open list from %s to drain the queues", name, mtime_str(change));
     end
     tb_top.max_cycles = 3_000_000;
+    $display("%s: %0d of %0d launch times of gated classes placed at an opening of their class", name,
+             at_openings, gated_launches);
     qbv_check_all();
     qbv_check_oper("end of the run");
   endtask
@@ -1822,11 +2029,21 @@
     while (clock_model.now(tb_top.cycle + AHEAD_CYCLES) < t) @(posedge clk);
   endtask
 
+  // Give the model a GCL_ADMIN_GATES write that has just completed. A set gate opens its window
+  // at the lead time of the cycle after the write.
+  function automatic void qbv_idle_gates(logic [7:0] value);
+    mtime_t opening;
+    opening = clock_model.now(tb_top.csr.write_cycle + QBV_GATES_OPEN_DELAY + AHEAD_CYCLES);
+    opening = {opening[95:32] + 64'(GCL_LEAD_NS), 32'h0};
+    qbv_sched.set_idle(clock_model.now(tb_top.csr.write_cycle + QBV_ADMIN_GATES_DELAY + AHEAD_CYCLES),
+                       opening, value);
+  endfunction
+
   // Write GCL_ADMIN_GATES while no list runs; returns the close time of the gates it leaves
   // waiting
   task automatic qbv_gates_write(logic [7:0] value, output mtime_t close);
     tb_top.sw.csr_write(REG_GCL_ADMIN_GATES, 32'(value));
-    qbv_sched.set_idle(clock_model.now(tb_top.csr.write_cycle + QBV_ADMIN_GATES_DELAY + AHEAD_CYCLES), value);
+    qbv_idle_gates(value);
     close = qbv_sched.idle_close;
     $display("%s: GCL_ADMIN_GATES %02h written in cycle %0d, waiting gates %02h close at %s", name,
              value, tb_top.csr.write_cycle, qbv_sched.idle_waiting, mtime_str(close));
