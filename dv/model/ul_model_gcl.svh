@@ -9,13 +9,15 @@
   // Largest increment the clock takes, +1000 ppm
   localparam longint INCR_HIGHEST = 64'd11_006_111_394;
   // Lead of the gate-list engine over time ahead, in whole ns
-  localparam longint GCL_LEAD_NS = 34;
+  localparam longint GCL_LEAD_NS = 44;
   // TOO_LONG margin in ns, for the rounding of the span down to whole ns, at both rates
   localparam longint TOO_LONG_MARGIN_NS = 1;
-  // Most that an SFD can precede the opening of its window without a slew, in ns to five
-  // decimals
+  // Most that the SFD and that /S/ can precede the opening of a window without a slew, in ns
+  // to five decimals
   localparam real SFD_BEFORE_OPEN_25G_NS = 0.64064;
   localparam real SFD_BEFORE_OPEN_10G_NS = 2.24224;
+  localparam real START_BEFORE_OPEN_25G_NS = 2.88288;
+  localparam real START_BEFORE_OPEN_10G_NS = 8.48848;
   // A change that is committed reaches this far past time ahead, in ns
   localparam longint GCL_REFERENCE_NS = 4_096;
   // Cycles from two cycles after a commit until the change time is known
@@ -595,21 +597,35 @@
     endfunction
 
     // First instant at or after t at which the gate of a class is open, horizon if none
-    // before it. A zero-length entry that closes the class holds it closed for that nanosecond.
+    // before it. A window that follows a zero-length entry closing the class opens at the
+    // instant of that entry.
     function mtime_t open_from(int cls, mtime_t t, mtime_t horizon);
       mtime_t cursor;
       mtime_t next_edge;
       logic [7:0] g;
-      logic [7:0] closed;
       cursor = t;
       while (cursor < horizon) begin
         g = gates_at(cursor, next_edge);
-        closed = closed_instant(cursor);
-        if (g[cls] && !closed[cls]) return cursor;
-        if (g[cls]) return cursor + {64'd1, 32'h0};
+        if (g[cls]) return cursor;
         cursor = next_edge;
       end
       return horizon;
+    endfunction
+
+    // Close of the window that holds the whole ns at t, t itself when the class is closed
+    // there. A zero-length entry closing the class at t ends the window before and opens the
+    // next one at t.
+    function mtime_t window_close(int cls, mtime_t t, mtime_t horizon);
+      mtime_t next_edge;
+      logic [7:0] g;
+      logic [7:0] closed;
+      g = gates_at(t, next_edge);
+      if (!g[cls]) return t;
+      if (list_at(t) < 0 && changes.size() > 0 && next_edge == changes[0]) return next_edge;
+      if (next_edge >= horizon) return horizon;
+      closed = closed_instant(next_edge);
+      if (closed[cls]) return next_edge;
+      return close_after(cls, next_edge, horizon);
     endfunction
 
     // Start of the window that opens after a closed time, at or after t, horizon if none
@@ -642,12 +658,12 @@
       end
       last = last_ns_before(high);
       if (lagging_at(last) || disturbed_near(ahead)) loose = 1;
-      if (!open_at(cls, last)) begin
+      close = window_close(cls, last, stop + 1);
+      if (close == last) begin
         why = $sformatf("gate of class %0d closed at %s, the last ns the position owns (SFD %s)",
                         cls, mtime_str(last), mtime_str(sfd));
         return TX_ST_GATE;
       end
-      close = close_after(cls, last, stop + 1);
       if (close < stop) begin
         why = $sformatf("end bound %s, gate of class %0d closes at %s (SFD %s)", mtime_str(stop),
                         cls, mtime_str(close), mtime_str(sfd));

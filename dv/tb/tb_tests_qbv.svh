@@ -842,25 +842,29 @@
                     can_refuse ? (can_fit ? "allow both" : "make it too long") : "let it through");
   endfunction
 
-  // Every byte of a gated frame from its SFD to the end of its gap lies in one open window of
-  // its class, which may open after the SFD within the launch times that its start position
-  // owns, and never by more than the rounding figure of the specification
+  // Every byte of a gated frame that starts at or after the end U of the launch times its start
+  // position owns lies in one window of its class, up to the end of the gap. The SFD and /S/
+  // precede the opening by no more than the figures of the specification.
   function automatic void qbv_check_wire();
     tb_wire_frame by_time[string];
-    real bound_ns;
-    bound_ns = rate10 ? SFD_BEFORE_OPEN_10G_NS : SFD_BEFORE_OPEN_25G_NS;
+    real sfd_bound_ns;
+    real start_bound_ns;
+    sfd_bound_ns = rate10 ? SFD_BEFORE_OPEN_10G_NS : SFD_BEFORE_OPEN_25G_NS;
+    start_bound_ns = rate10 ? START_BEFORE_OPEN_10G_NS : START_BEFORE_OPEN_25G_NS;
     foreach (tb_top.pcs_tx.frames[i]) begin
       by_time[$sformatf("%h", tb_top.pcs_tx.frames[i].sfd_time)] = tb_top.pcs_tx.frames[i];
     end
     foreach (qbv_frames[i]) begin
       qbv_frame f;
       tb_wire_frame w;
+      mtime_t start;
       mtime_t sfd;
       mtime_t low;
       mtime_t high;
       mtime_t owned;
       mtime_t last;
       mtime_t close;
+      mtime_t open;
       string key;
       bit in_window;
       f = qbv_frames[i];
@@ -868,6 +872,8 @@
       key = $sformatf("%h", f.post.cpl_time);
       if (!by_time.exists(key)) continue;
       w = by_time[key];
+      start = clock_model.now(w.start_cycle)
+            + 96'(w.start_lane) * 96'(byte_time(clock_model.incr_at(w.start_cycle), rate10));
       sfd = position_sfd(clock_model, w.sfd_cycle, w.sfd_lane, rate10);
       position_bounds(clock_model, w.sfd_cycle, w.sfd_lane, rate10, tb_top.pcs_tx.phase0, low, high);
       owned = last_ns_before(high);
@@ -877,32 +883,34 @@
       in_window = 0;
       for (int v = 0; v < 2 && !in_window; v++) begin
         qbv_sched.use_late = v[0];
-        if (qbv_sched.open_at(f.post.cls, owned) && qbv_sched.close_after(f.post.cls, owned, last + 1) > last) begin
-          in_window = 1;
-        end
+        if (qbv_sched.window_close(f.post.cls, owned, last + 1) > last) in_window = 1;
       end
       qbv_sched.use_late = 0;
+      close = qbv_sched.window_close(f.post.cls, owned, last + 1);
+      if (!in_window && close == owned) begin
+        fail($sformatf("cookie %0d class %0d: SFD at %s (cycle %0d lane %0d), its gate is closed at %s",
+                       f.post.cookie, f.post.cls, mtime_str(sfd), w.sfd_cycle, w.sfd_lane, mtime_str(owned)));
+        continue;
+      end
       if (!in_window) begin
-        if (!qbv_sched.open_at(f.post.cls, owned)) begin
-          fail($sformatf("cookie %0d class %0d: SFD at %s (cycle %0d lane %0d), its gate is closed at %s",
-                         f.post.cookie, f.post.cls, mtime_str(sfd), w.sfd_cycle, w.sfd_lane, mtime_str(owned)));
-          continue;
-        end
-        close = qbv_sched.close_after(f.post.cls, owned, last + 1);
         fail($sformatf("cookie %0d class %0d: the gap ends at %s, %.3f ns after the gate closed at %s (SFD at %s, %0d bytes)",
                        f.post.cookie, f.post.cls, mtime_str(last), units_to_ns(mtime_diff(last, close)),
                        mtime_str(close), mtime_str(sfd), w.data.size()));
         continue;
       end
 
-      // SFD ahead of the opening
-      if (!qbv_sched.open_at(f.post.cls, sfd)) begin
-        real ahead_ns;
-        ahead_ns = units_to_ns(mtime_diff(qbv_sched.open_from(f.post.cls, sfd, high), sfd));
-        if (ahead_ns > qbv_worst_before_open) qbv_worst_before_open = ahead_ns;
-        if (ahead_ns > bound_ns + 0.000005) begin
-          fail($sformatf("cookie %0d class %0d: SFD at %s, %.5f ns before its window opens, the specification allows %.5f ns",
-                         f.post.cookie, f.post.cls, mtime_str(sfd), ahead_ns, bound_ns));
+      // SFD and /S/ ahead of an opening within the launch times of the position
+      open = qbv_sched.open_from(f.post.cls, start, high);
+      if (open > start && open < high) begin
+        real start_ahead;
+        real sfd_ahead;
+        start_ahead = units_to_ns(mtime_diff(open, start));
+        sfd_ahead = (open > sfd) ? units_to_ns(mtime_diff(open, sfd)) : 0.0;
+        if (sfd_ahead > qbv_worst_before_open) qbv_worst_before_open = sfd_ahead;
+        if (sfd_ahead > sfd_bound_ns + 0.000005 || start_ahead > start_bound_ns + 0.000005) begin
+          fail($sformatf("cookie %0d class %0d: /S/ %.5f ns and SFD %.5f ns before the window opens at %s, the specification allows %.5f ns and %.5f ns",
+                         f.post.cookie, f.post.cls, start_ahead, sfd_ahead, mtime_str(open), start_bound_ns,
+                         sfd_bound_ns));
         end
       end
     end
@@ -1516,7 +1524,7 @@
       case (i % 5)
         0: qbv_send(6, 1'b1, ns_after(cycle_start, 500), 1000, 1'b0, 0, f, TX_ST_GATE, "before the window");
         1: qbv_send(6, 1'b1, launch_for_start(ns_after(open, 40)), 1000, 1'b0, 0, f, TX_ST_OK, "40 ns into the window");
-        2: qbv_send(6, 1'b1, launch_for_start(ns_after(open, -3)), 1000, 1'b0, 0, f, TX_ST_GATE, "3 ns before the window");
+        2: qbv_send(6, 1'b1, qbv_neighbour_sfd(open, -1), 1000, 1'b0, 0, f, TX_ST_GATE, "one position before the window");
         3: qbv_send(6, 1'b1, launch_for_start(close - span - 96'((rate10 ? 64'd10 : 64'd3) << 32)), 1000, 1'b0, 0,
                     f, TX_ST_OK, "span ends just before the close");
         default: qbv_send(6, 1'b1, launch_for_start(close - span + 96'(64'd3 << 32)), 1000, 1'b0, 0, f,
@@ -1616,6 +1624,8 @@
     string kinds[5] = '{"at the opening", "1 ns after the opening", "ending at the close",
                         "one position before the opening", "one position past the close"};
     int count;
+    qbv_frame at_close[$];
+    mtime_t closes[$];
     set_memory_random(0);
     qbv_start();
     tx_macsec_all_scs();
@@ -1654,11 +1664,29 @@
                  $sformatf("%0d wire bytes %s", bytes, kinds[kind]));
         $display("%s: %0d wire bytes %s, window %s to %s, launch %s", name, bytes, kinds[kind],
                  mtime_str(open), mtime_str(close), mtime_str(launch));
+        if (kind == 2) begin
+          at_close.push_back(f);
+          closes.push_back(close);
+        end
         count++;
       end
     end
     qbv_check_all();
     qbv_check_oper("after the frames");
+
+    // Show how near the close the gap of each frame ends
+    foreach (at_close[i]) begin
+      foreach (tb_top.pcs_tx.frames[j]) begin
+        tb_wire_frame w;
+        mtime_t last;
+        w = tb_top.pcs_tx.frames[j];
+        if (!at_close[i].post.done || w.sfd_time != at_close[i].post.cpl_time) continue;
+        last = clock_model.now(w.end_cycle)
+             + 96'(w.end_lane + GAP_BYTES) * 96'(byte_time(clock_model.incr_at(w.end_cycle), rate10));
+        $display("%s: %s: the gap ends %.3f ns before the close", name, at_close[i].label,
+                 units_to_ns(mtime_diff(closes[i], last)));
+      end
+    end
   endtask
 
   // A window as long as a frame's span plus the margin of the too-long rule passes it, at the
@@ -1976,12 +2004,13 @@
             if (next_launch < ns_after(qbv_now(), 6_000)) next_launch = ns_after(qbv_now(), 6_000);
             launch = mtime_add(next_launch, longint'($urandom) <<< 4);
 
-            // Put one launch time in four at the next opening of its class, when one comes soon
+            // Put one launch time in four at the next opening of its class, when one comes
+            // within 30 us
             if (qbv_enabled[c]) gated_launches++;
             if (qbv_enabled[c] && $urandom_range(3) == 0) begin
               mtime_t opening;
-              opening = qbv_sched.next_opening(c, next_launch, ns_after(next_launch, 8_000));
-              if (opening < ns_after(next_launch, 8_000)) begin
+              opening = qbv_sched.next_opening(c, next_launch, ns_after(next_launch, 30_000));
+              if (opening < ns_after(next_launch, 30_000)) begin
                 launch = opening;
                 next_launch = opening;
                 at_openings++;
