@@ -2004,13 +2004,13 @@
             if (next_launch < ns_after(qbv_now(), 6_000)) next_launch = ns_after(qbv_now(), 6_000);
             launch = mtime_add(next_launch, longint'($urandom) <<< 4);
 
-            // Put one launch time in four at the next opening of its class, when one comes
-            // within 30 us
+            // Put one launch time in four at the next opening of its class. A class that is
+            // always open has none, so the others catch up while they fall behind that share.
             if (qbv_enabled[c]) gated_launches++;
-            if (qbv_enabled[c] && $urandom_range(3) == 0) begin
+            if (qbv_enabled[c] && 4 * at_openings < gated_launches) begin
               mtime_t opening;
-              opening = qbv_sched.next_opening(c, next_launch, ns_after(next_launch, 30_000));
-              if (opening < ns_after(next_launch, 30_000)) begin
+              opening = qbv_sched.next_opening(c, next_launch, ns_after(window_end, -20_000));
+              if (opening < ns_after(window_end, -20_000)) begin
                 launch = opening;
                 next_launch = opening;
                 at_openings++;
@@ -2330,10 +2330,12 @@
     l.cycle_ns = cycle_ns;
     l.length = length;
     l.extension_ns = ($urandom_range(1) == 0) ? 0 : longint'($urandom_range(int'(cycle_ns)));
-    // Each class is open in a share of the entries: always, mostly, half or rarely
+    // Each class is open in a share of the entries: always, mostly, half or rarely. A gated
+    // launch-time class is never open always, so that it has openings to launch at.
     for (int c = 0; c < NUM_CLASSES; c++) begin
       int shares[4] = '{100, 90, 50, 20};
       share[c] = shares[$urandom_range(3)];
+      if (launch_enabled[c] && qbv_enabled[c]) share[c] = shares[1 + $urandom_range(2)];
     end
     for (int n = 0; n < length; n++) begin
       logic [7:0] g;
