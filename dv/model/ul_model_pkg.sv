@@ -272,9 +272,9 @@ package ul_model_pkg;
 
   // Position whose SFD a launch time rounds to: the SFD word cycle and SFD lane
   // (3 for a lane-4 start, 7 for a lane-0 start). At 25 Gb/s the word with time T
-  // and byte time b owns [T + b, T + 5b) for lane 3 and [T + 5b, T' + b') for
-  // lane 7, T' and b' being those of the next word. At 10 Gb/s each position owns
-  // the half-open interval between the midpoints to its neighbours.
+  // and byte time b owns [T + b, T + 5b) for lane 3 and [T + 5b, T + 9b) for
+  // lane 7. At 10 Gb/s each position owns the half-open interval between the
+  // midpoints to its neighbours.
   function automatic void launch_position(ul_clock_model clock, mtime_t launch, bit rate10,
                                           longint phase0, output longint cycle,
                                           output int lane);
@@ -293,9 +293,18 @@ package ul_model_pkg;
           lane = 3;
           return;
         end
-        if (launch >= t + 5 * b && launch < clock.now(c + 1) + 96'(byte_time(clock.incr_at(c + 1), 1'b0))) begin
+        if (launch >= t + 5 * b && launch < t + 9 * b) begin
           cycle = c;
           lane = 7;
+          return;
+        end
+      end
+      // A launch time in the few units between T + 9b and the next word's
+      // T + b belongs to no word by the formula; take the next lane-4 position.
+      for (longint c = base - 3; c <= base + 4; c++) begin
+        if (clock.now(c) + 96'(byte_time(clock.incr_at(c), 1'b0)) > launch) begin
+          cycle = c;
+          lane = 3;
           return;
         end
       end
@@ -363,11 +372,11 @@ package ul_model_pkg;
       mtime_t b;
       b = 96'(byte_time(clock.incr_at(cycle), 1'b0));
       if (lane == 3) begin
-        low = clock.now(cycle) + b;
+        low = clock.now(cycle - 1) + 9 * 96'(byte_time(clock.incr_at(cycle - 1), 1'b0));
         high = clock.now(cycle) + 5 * b;
       end else begin
         low = clock.now(cycle) + 5 * b;
-        high = clock.now(cycle + 1) + 96'(byte_time(clock.incr_at(cycle + 1), 1'b0));
+        high = clock.now(cycle) + 9 * b;
       end
       return;
     end
