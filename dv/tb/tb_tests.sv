@@ -483,13 +483,17 @@ module tb_tests
     mtime_t first;
     mtime_t last;
     mtime_t close;
+    mtime_t low;
+    mtime_t high;
     logic [63:0] b;
     b = byte_time(clock_model.incr_at(w.start_cycle), rate10);
-    first = clock_model.now(w.start_cycle) + 96'(w.start_lane) * 96'(b);
+    // Gates refer to the SFD, so the window must hold the last ns that its start position owns
+    position_bounds(clock_model, w.sfd_cycle, w.sfd_lane, rate10, tb_top.pcs_tx.phase0, low, high);
+    first = last_ns_before(high);
     last = clock_model.now(w.end_cycle) + 96'(w.end_lane + GAP_BYTES) * 96'(b);
     if (!gcl_model.open_at(p.cls, first)) begin
-      fail($sformatf("cookie %0d: class %0d frame starts at %s while its gate is closed", p.cookie,
-                     p.cls, mtime_str(first)));
+      fail($sformatf("cookie %0d: class %0d frame, SFD in cycle %0d lane %0d, its gate is closed at %s",
+                     p.cookie, p.cls, w.sfd_cycle, w.sfd_lane, mtime_str(first)));
       return;
     end
     close = gcl_model.close_after(p.cls, first, last + 96'(64'd1 << 40));
