@@ -992,7 +992,7 @@ Time now and time ahead
 Cycles are counted from the hard reset. Cycle 0 is the first cycle in which ``rst_n`` is high. Time now is zero in cycles 0, 1 and 2, and in cycle c from then on it is (c - 2) times the nominal increment until the first adjustment, in both formats. Time ahead is A times the nominal increment in cycles 0, 1 and 2 and (c - 2 + A) times it from then on.
 
 
-The clock keeps two copies. Time now is what software reads and what every timestamp uses. Time ahead runs exactly A = TX_LATENCY + SCHED_DEPTH cycles ahead of time now, so the value of time ahead in cycle t equals the value of time now in cycle t + A. The scheduler and the gate-list cycle timer use time ahead.
+The clock keeps two copies. Time now is what software reads and what every timestamp uses. Time ahead runs exactly A = TX_LATENCY + SCHED_DEPTH cycles ahead of time now, so the value of time ahead in cycle t equals the value of time now in cycle t + A. The scheduler uses time ahead, and the gate-list cycle timer a lead time taken from it (see "Gate list").
 
 An adjustment is a write of INCR_NS, ADJ_PPB, STEP_NS or SLEW_NS, or of PHC_CTRL.SET. Let w be the cycle in which its register write completes its last address or data handshake. A rate change (an INCR_NS or ADJ_PPB write) is never held. It reaches time ahead in cycle w + 10 and time now in cycle w + 10 + A, and ``adj_pending`` stays low. A step, a set or the start of a slew is held until the scheduler allows it. The clock raises ``adj_pending`` in cycle w + 6. If h is the first cycle at or after w + 6 in which ``adj_clear`` and ``adj_pending`` are both high, time ahead shows the adjustment from cycle h + 4 and time now from cycle h + 4 + A. ``adj_pending`` is high from cycle w + 6 to cycle h + 3 and low from h + 4. The scheduler raises ``adj_clear`` in cycle w + 7 at the earliest (see below), so a held adjustment reaches time ahead in cycle w + 11 at the earliest.
 
@@ -1152,7 +1152,7 @@ A frame is released in one cycle, and the word carrying its SFD reaches the pins
 Launch rounding
 ~~~~~~~~~~~~~~~
 
-The possible SFD times are the start positions: two per valid word (lane 0 and lane 4 starts), 1.28 ns apart at 25 Gb/s and the nominal rate. A frame of a class with CTRL.LAUNCH set and a descriptor with FLAGS.LAUNCH is released at the position whose SFD time is nearest its launch time. Each position owns the half-open interval from half way to the previous position up to, but not including, half way to the next one. At 25 Gb/s, for a decision that sees time ahead T and byte time b, the lane-4 position of that word has SFD time T + 3b and owns [T + b, T + 5b), and its lane-0 position has SFD time T + 7b and owns [T + 5b, T' + b'), where T' and b' are the time ahead and byte time of the next word. Where two positions have SFD times s1 < s2 and the interval rule needs their midpoint (at 10 Gb/s, and across a rate change), the boundary is ceil((s1 + s2) / 2) in units of 2^-32 ns, so a launch time exactly on a midpoint belongs to the later position.
+The possible SFD times are the start positions: two per valid word (lane 0 and lane 4 starts), 1.28 ns apart at 25 Gb/s and the nominal rate. A frame of a class with CTRL.LAUNCH set and a descriptor with FLAGS.LAUNCH is released at the position whose SFD time is nearest its launch time. Each position owns the half-open interval from half way to the previous position up to, but not including, half way to the next one. Where two positions have SFD times s1 < s2, the boundary between them is ceil((s1 + s2) / 2) in units of 2^-32 ns, so a launch time exactly on a midpoint belongs to the later position. At 25 Gb/s, for a decision that sees time ahead T and byte time b, the lane-4 position of that word has SFD time T + 3b and its lane-0 position T + 7b, and the boundary between them is T + 5b. The boundary between the lane-0 position and the lane-4 position of the next word, whose time ahead and byte time are T' and b', is ceil((T + 7b + T' + 3b') / 2). Without a slew it lies (increment mod 8) / 2 units of 2^-32 ns before T' + b', and while a forward slew adds a nanosecond between the two words it lies half a nanosecond further before it.
 
 At the nominal rate this places every SFD within +/-0.64 ns of its launch time. With a positive rate adjustment the positions are more than 1.28 ns of clock time apart, and the bound becomes a quarter of the increment (0.64064 ns at +1000 ppm). At 10 Gb/s only valid words carry positions, the largest distance between positions is 4.48 ns, and the bound is +/-2.24 ns.
 
@@ -1441,7 +1441,7 @@ Wire times are counted in sixteenths of a cycle. A frame of B wire bytes lasts W
 Credit update
 ^^^^^^^^^^^^^
 
-Each active shaper applies the first rule that matches, once per cycle. A class is waiting while it has a frame at the head of its queue that has not been released. Its gate is open when the gate-list engine reports it open to the release decision (see Gate list, which gives the engine's delay behind time ahead), and always for a class without CTRL.QBV.
+Each active shaper applies the first rule that matches, once per cycle. A class is waiting while it has a frame at the head of its queue that has not been released. Its gate is open when the gate-list engine reports it open in that cycle (see "Release of shaped classes"), and always for a class without CTRL.QBV.
 
 .. list-table::
    :header-rows: 1
