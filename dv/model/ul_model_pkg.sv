@@ -270,74 +270,6 @@ package ul_model_pkg;
     return (phase == 0) || (phase == 2);
   endfunction
 
-  // Position whose SFD a launch time rounds to: the SFD word cycle and SFD lane
-  // (3 for a lane-4 start, 7 for a lane-0 start). At 25 Gb/s the word with time T
-  // and byte time b owns [T + b, T + 5b) for lane 3 and [T + 5b, T + 9b) for
-  // lane 7. At 10 Gb/s each position owns the half-open interval between the
-  // midpoints to its neighbours.
-  function automatic void launch_position(ul_clock_model clock, mtime_t launch, bit rate10,
-                                          longint phase0, output longint cycle,
-                                          output int lane);
-    longint base;
-    base = clock.cycle_before(launch);
-    cycle = base;
-    lane = 3;
-    if (!rate10) begin
-      for (longint c = base - 3; c <= base + 3; c++) begin
-        mtime_t t;
-        mtime_t b;
-        t = clock.now(c);
-        b = 96'(byte_time(clock.incr_at(c), 1'b0));
-        if (launch >= t + b && launch < t + 5 * b) begin
-          cycle = c;
-          lane = 3;
-          return;
-        end
-        if (launch >= t + 5 * b && launch < t + 9 * b) begin
-          cycle = c;
-          lane = 7;
-          return;
-        end
-      end
-      // A launch time in the few units between T + 9b and the next word's
-      // T + b belongs to no word by the formula; take the next lane-4 position.
-      for (longint c = base - 3; c <= base + 4; c++) begin
-        if (clock.now(c) + 96'(byte_time(clock.incr_at(c), 1'b0)) > launch) begin
-          cycle = c;
-          lane = 3;
-          return;
-        end
-      end
-    end else begin
-      longint pos_cycle[$];
-      int pos_lane[$];
-      mtime_t pos_time[$];
-      for (longint c = base - 12; c <= base + 12; c++) begin
-        if (word_valid(c, 1'b1, phase0)) begin
-          mtime_t b;
-          b = 96'(byte_time(clock.incr_at(c), 1'b1));
-          pos_cycle.push_back(c);
-          pos_lane.push_back(3);
-          pos_time.push_back(clock.now(c) + 3 * b);
-          pos_cycle.push_back(c);
-          pos_lane.push_back(7);
-          pos_time.push_back(clock.now(c) + 7 * b);
-        end
-      end
-      for (int i = 1; i < pos_time.size() - 1; i++) begin
-        mtime_t low;
-        mtime_t high;
-        low = (pos_time[i-1] + pos_time[i] + 1) >> 1;
-        high = (pos_time[i] + pos_time[i+1] + 1) >> 1;
-        if (launch >= low && launch < high) begin
-          cycle = pos_cycle[i];
-          lane = pos_lane[i];
-          return;
-        end
-      end
-    end
-  endfunction
-
   // Position next to a launch position, the later one for step 1 and the earlier one for -1
   function automatic void neighbour_position(longint cycle, int lane, int step, bit rate10,
                                              longint phase0, output longint next_cycle,
@@ -360,6 +292,44 @@ package ul_model_pkg;
     return clock.now(cycle) + 96'(lane) * 96'(byte_time(clock.incr_at(cycle), rate10));
   endfunction
 
+  // Position whose SFD a launch time rounds to: the SFD word cycle and SFD lane
+  // (3 for a lane-4 start, 7 for a lane-0 start). The positions are T + 3b and
+  // T + 7b of every valid word with time T and byte time b, and each owns the
+  // half-open interval between the midpoints ceil((s1 + s2) / 2) to its
+  // neighbours. At 25 Gb/s the boundary inside a word is T + 5b.
+  function automatic void launch_position(ul_clock_model clock, mtime_t launch, bit rate10,
+                                          longint phase0, output longint cycle,
+                                          output int lane);
+    longint base;
+    longint pos_cycle[$];
+    int pos_lane[$];
+    mtime_t pos_time[$];
+    base = clock.cycle_before(launch);
+    cycle = base;
+    lane = 3;
+    for (longint c = base - 12; c <= base + 12; c++) begin
+      if (word_valid(c, rate10, phase0)) begin
+        pos_cycle.push_back(c);
+        pos_lane.push_back(3);
+        pos_time.push_back(position_sfd(clock, c, 3, rate10));
+        pos_cycle.push_back(c);
+        pos_lane.push_back(7);
+        pos_time.push_back(position_sfd(clock, c, 7, rate10));
+      end
+    end
+    for (int i = 1; i < pos_time.size() - 1; i++) begin
+      mtime_t low;
+      mtime_t high;
+      low = (pos_time[i-1] + pos_time[i] + 1) >> 1;
+      high = (pos_time[i] + pos_time[i+1] + 1) >> 1;
+      if (launch >= low && launch < high) begin
+        cycle = pos_cycle[i];
+        lane = pos_lane[i];
+        return;
+      end
+    end
+  endfunction
+
   // Launch times a position owns, [low, high), in the same way as launch_position
   function automatic void position_bounds(ul_clock_model clock, longint cycle, int lane,
                                           bit rate10, longint phase0, output mtime_t low,
@@ -368,18 +338,6 @@ package ul_model_pkg;
     int other_lane;
     mtime_t sfd;
     sfd = position_sfd(clock, cycle, lane, rate10);
-    if (!rate10) begin
-      mtime_t b;
-      b = 96'(byte_time(clock.incr_at(cycle), 1'b0));
-      if (lane == 3) begin
-        low = clock.now(cycle - 1) + 9 * 96'(byte_time(clock.incr_at(cycle - 1), 1'b0));
-        high = clock.now(cycle) + 5 * b;
-      end else begin
-        low = clock.now(cycle) + 5 * b;
-        high = clock.now(cycle) + 9 * b;
-      end
-      return;
-    end
     neighbour_position(cycle, lane, -1, rate10, phase0, other_cycle, other_lane);
     low = (position_sfd(clock, other_cycle, other_lane, rate10) + sfd + 1) >> 1;
     neighbour_position(cycle, lane, 1, rate10, phase0, other_cycle, other_lane);
