@@ -299,6 +299,17 @@
       end
     endfunction
 
+    // A step or a set while no list runs, with time ahead at before it: every no-list gate open
+    // then counts as open since before the step, whatever time the step lands on
+    function void step_idle(mtime_t at);
+      mtime_t next_edge;
+      logic [7:0] open;
+      if (list_at(at) >= 0) return;
+      open = idle_at(at, next_edge);
+      idle_gates |= open;
+      foreach (idle_times[i]) if (idle_times[i] <= at) idle_values[i] |= open;
+    endfunction
+
     // Gates while no list runs, and the time they next change
     function logic [7:0] idle_at(mtime_t t, output mtime_t next_edge);
       logic [7:0] g;

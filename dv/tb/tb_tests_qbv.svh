@@ -47,6 +47,7 @@
   int qbv_loose_cases;
   longint qbv_worst_launch;
   real qbv_worst_before_open;
+  real qbv_worst_start_before_open;
   int qbv_decisions_checked;
   int qbv_bytes_checked;
 
@@ -99,6 +100,7 @@
     qbv_read_values.delete();
     qbv_worst_launch = 0;
     qbv_worst_before_open = 0.0;
+    qbv_worst_start_before_open = 0.0;
     qbv_enabled = '0;
     launch_enabled = '0;
     // This group checks gates with its own model
@@ -428,6 +430,7 @@
     a.write_cycle = tb_top.csr.write_cycle;
     a.response_cycle = tb_top.csr.b_cycle;
     if (resp !== AXI_RESP_OKAY) fail($sformatf("%s %0d returned %0d", kind, value, resp));
+    if (kind != "rate") qbv_sched.step_idle(clock_model.now(a.write_cycle + AHEAD_CYCLES));
     // A first guess for the frames posted next; the receive timestamps settle it at the end
     repeat (8) @(posedge clk);
     qbv_adjust_window(a);
@@ -907,6 +910,7 @@
         start_ahead = units_to_ns(mtime_diff(open, start));
         sfd_ahead = (open > sfd) ? units_to_ns(mtime_diff(open, sfd)) : 0.0;
         if (sfd_ahead > qbv_worst_before_open) qbv_worst_before_open = sfd_ahead;
+        if (start_ahead > qbv_worst_start_before_open) qbv_worst_start_before_open = start_ahead;
         if (sfd_ahead > sfd_bound_ns + 0.000005 || start_ahead > start_bound_ns + 0.000005) begin
           fail($sformatf("cookie %0d class %0d: /S/ %.5f ns and SFD %.5f ns before the window opens at %s, the specification allows %.5f ns and %.5f ns",
                          f.post.cookie, f.post.cls, start_ahead, sfd_ahead, mtime_str(open), start_bound_ns,
@@ -999,10 +1003,10 @@
   function automatic void qbv_report();
     int counts[8];
     foreach (qbv_frames[i]) if (qbv_frames[i].post.done) counts[qbv_frames[i].post.status % 8]++;
-    $display("%s: %0d frames: %0d OK, %0d LATE, %0d GATE, %0d TOO_LONG; %0d decisions checked, %0d where the rules allow either outcome, %0d gated wire bytes checked, worst SFD distance from launch %.5f ns, worst SFD ahead of its window %.5f ns",
+    $display("%s: %0d frames: %0d OK, %0d LATE, %0d GATE, %0d TOO_LONG; %0d decisions checked, %0d where the rules allow either outcome, %0d gated wire bytes checked, worst SFD distance from launch %.5f ns, worst lead of /S/ and of the SFD before the opening %.5f ns and %.5f ns",
              name, qbv_frames.size(), counts[TX_ST_OK], counts[TX_ST_LATE], counts[TX_ST_GATE],
              counts[TX_ST_TOO_LONG], qbv_decisions_checked, qbv_loose_cases, qbv_bytes_checked,
-             units_to_ns(qbv_worst_launch), qbv_worst_before_open);
+             units_to_ns(qbv_worst_launch), qbv_worst_start_before_open, qbv_worst_before_open);
   endfunction
 
   // ---------------------------------------------------------------------
