@@ -690,12 +690,12 @@
   // ---------------------------------------------------------------------
   // Clock-change hold
   // ---------------------------------------------------------------------
-  // A step, set or slew written in cycle w raises adj_pending in w + 6, and from that cycle the
-  // scheduler takes no decision. c is the first cycle at or after w + 6 in which the last
+  // A step, set or slew written in cycle w raises adj_pending in w + 5, and from that cycle the
+  // scheduler takes no decision. c is the first cycle at or after w + 5 in which the last
   // released frame, gap included, ends no later than the /S/ of a lane-4 start released in
   // c + 2. adj_clear rises in h = c + 1 and the change reaches time ahead in s = h + 4. No
   // decision is taken up to s + 10. A rate change is not held and stops nothing.
-  localparam int unsigned ADJUST_REQUEST = 6;
+  localparam int unsigned ADJUST_REQUEST = 5;
   localparam int unsigned ADJUST_CLEAR = 1;
   localparam int unsigned ADJUST_GRANT_TO_AHEAD = 4;
   localparam int unsigned ADJUST_RESUME = 11;
@@ -719,7 +719,7 @@
   endfunction
 
   // Cycles in which a held adjustment written in cycle w reaches time ahead, given the lane
-  // index just past the gap of the last frame released up to w + 6. At 10 Gb/s a release in a
+  // index just past the gap of the last frame released up to w + 5. At 10 Gb/s a release in a
   // cycle whose SFD word would not be valid has no exact /S/, so the window runs from taking
   // the next valid word to taking the one before.
   function automatic void hold_ahead_window(longint write_cycle, longint last_end, bit rate10,

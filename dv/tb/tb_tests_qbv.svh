@@ -360,7 +360,7 @@
   // Clock adjustments under traffic
   // ---------------------------------------------------------------------
   // Cycles in which a held adjustment written in cycle w can reach time ahead, from the end
-  // of the last frame released up to w + 6 as the monitor saw it
+  // of the last frame released up to w + 5 as the monitor saw it
   function automatic void qbv_hold_window(longint w, output longint earliest, output longint latest);
     longint last_end;
     last_end = -64'sd1 <<< 40;
@@ -523,7 +523,7 @@
   endfunction
 
   // No frame is released from the request of a step or set until 11 cycles after it reached
-  // time ahead: no decision in cycles w + 6 to s + 10
+  // time ahead: no decision in cycles w + 5 to s + 10
   function automatic void qbv_check_stops();
     foreach (qbv_adjustments[k]) begin
       qbv_adjustment a;
@@ -665,7 +665,7 @@
   endfunction
 
   // LATE for a launch position released in a cycle: 2 when a step or set stops decisions
-  // then (decision in w + 6 to s + 10), 1 where it may (s not pinned down to one cycle, a Qbv
+  // then (decision in w + 5 to s + 10), 1 where it may (s not pinned down to one cycle, a Qbv
   // class while the list settles, or errors queued ahead of the frame in its class, which
   // retire one every 8 cycles once decisions resume), 0 otherwise
   function automatic int qbv_late_by_hold(longint released, bit gated, int errors_ahead);
