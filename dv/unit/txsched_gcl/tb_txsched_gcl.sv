@@ -610,6 +610,12 @@ module tb_txsched_gcl;
     longint expected_close;
     bit expected_open;
     bit calm_now;
+    bit calm_lists;
+    bit calm_final;
+    bit calm_before;
+    bit calm_steps;
+    bit calm_writes;
+    int then_epoch;
     if (rst_n && cycle_count > 16) begin
       now_ns = hist_ns[cycle_count % HISTORY];
 
@@ -673,18 +679,19 @@ module tb_txsched_gcl;
 
       // Exact tracking while every entry is long enough
       then_ns = hist_ns[(cycle_count - DELAY) % HISTORY] + LEAD;
-      calm_now = epochs[epoch_at(then_ns)].calm && epochs[epoch_at(now_ns)].calm
-                 && (!epochs[epoch_at(then_ns)].has_final || final_calm(epoch_at(then_ns))
-                     || then_ns < epochs[epoch_at(then_ns)].final_start)
-                 && (epoch_at(then_ns) == 0
-                     || (epochs[epoch_at(then_ns) - 1].calm && final_calm(epoch_at(then_ns) - 1))
-                     || then_ns - epochs[epoch_at(then_ns)].t_start > CATCH_UP_NS)
-                 && ((cycle_count - last_step_cycle > CATCH_UP)
-                     || (exact_after_settle && settle_seen && cycle_count - last_step_cycle > DELAY))
-                 && !settling
-                 && (cycle_count - last_change_cycle > 8)
-                 && (cycle_count - admin_write_cycle > 10)
-                 && (cycle_count > DELAY + 32);
+      then_epoch = epoch_at(then_ns);
+      calm_lists = epochs[then_epoch].calm && epochs[epoch_at(now_ns)].calm;
+      calm_final = !epochs[then_epoch].has_final || final_calm(then_epoch)
+                   || then_ns < epochs[then_epoch].final_start;
+      calm_before = (then_epoch == 0)
+                    || (epochs[then_epoch - 1].calm && final_calm(then_epoch - 1))
+                    || then_ns - epochs[then_epoch].t_start > CATCH_UP_NS;
+      calm_steps = (cycle_count - last_step_cycle > CATCH_UP)
+                   || (exact_after_settle && settle_seen
+                       && cycle_count - last_step_cycle > DELAY);
+      calm_writes = !settling && (cycle_count - last_change_cycle > 8)
+                    && (cycle_count - admin_write_cycle > 10) && (cycle_count > DELAY + 32);
+      calm_now = calm_lists && calm_final && calm_before && calm_steps && calm_writes;
       if (exact_checks && calm_now) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
           expected_open = model_gate(c, then_ns);
@@ -979,19 +986,36 @@ module tb_txsched_gcl;
   // Commit shortly before the lead time reaches a change, so that the commit waits for the swap
   task automatic commit_at_change();
     longint change;
+    bit     after_swap;
     random_list(1'b0, 1'b0, 1'b0);
     commit();
     change = pending_time;
     // Let the engine finish reading the admin list before it is loaded again
     wait_cycles(500);
     random_list(1'b1, 1'b0, 1'b0);
+    after_swap = ($urandom_range(0, 1) == 1);
     @(negedge clk);
-    while (hist_ns[cycle_count % HISTORY] + LEAD + 12 < change) @(negedge clk);
+    if (after_swap) begin
+      // Commit after the swap but before time ahead reaches the change, where the reference is
+      // taken from the change time as for a commit that waits
+      while (hist_ns[cycle_count % HISTORY] + LEAD < change + 8) @(negedge clk);
+    end else begin
+      while (hist_ns[cycle_count % HISTORY] + LEAD + 12 < change) @(negedge clk);
+    end
     cfg.gcl_commit = 1'b1;
     @(negedge clk);
     cfg.gcl_commit = 1'b0;
     last_change_cycle = cycle_count;
-    if (!dut.queued) report_error("a commit right after the change time did not wait for the swap");
+    if (after_swap) begin
+      if (hist_ns[cycle_count % HISTORY] >= change) begin
+        report_error("the commit after the swap came after time ahead reached the change");
+      end
+      if (dut.queued) report_error("a commit after the swap waited for it");
+      $display("%s: commit at %0d after the swap of the change at %0d", test_name,
+               hist_ns[cycle_count % HISTORY], change);
+    end else if (!dut.queued) begin
+      report_error("a commit right before the swap did not wait for it");
+    end
     wait_cycles(4);
     check_status(1'b1, 1'b1);
     wait_until_ns(pending_time + longint'($urandom_range(100, 20_000)));
