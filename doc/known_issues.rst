@@ -36,7 +36,7 @@ Verification gaps
 - No make target measures line and branch coverage yet, and the proofs in ``dv/formal`` are run by ``make formal`` outside CI.
 - ``qbv_random`` aims one gated launch time in four at an opening of its class, but lists that give the class no opening before the end of a run leave fewer. The listed seeds placed 182 of 933 (about 20 %).
 - The test model accepts either outcome for Qbv decisions in the 393 cycles after a step or set while a list runs, and within about 40 ns of time ahead around a cancel or replace of a known change. It does not use the exact report cycles w + 3 to w + 7 of a cancel or replace.
-- The test model does not model a forward or backward slew in the gate check, and no top-level test runs a slew with gated frames, so the slew allowance K and the slew distances of the release rules are checked only by the unit tests of the scheduler.
+- The test model does not model a forward or backward slew in the gate check, and no top-level test runs a slew with gated frames, so the slew allowance K and the slew distances of the release rules are not checked at the top level (the unit tests ``txsched_slew_*`` run slews through the scheduler).
 - The shaper tests judge the gate at the time ahead of the slot, not at the lead time of cycle t - 7 that the shaper sees.
 - Every test runs on one fixed seed in CI. The top-level gate-list, shaper, time-pin and counter tests were also run on a few more seeds outside CI.
 - The top-level tests cannot reach a counter near 2^32 or 2^64, or the 64-cycle SLVERR of a counter read. The unit test ``lib_cnt_bank`` covers the carry between the two halves.
