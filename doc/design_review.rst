@@ -263,3 +263,58 @@ The gate-list engine, the release rules with gates and shapers, the clock-change
      - Minor
      - Specified: decisions from cycle w + 6 use the new bits, and ADJUST_PENDING reads 0.
      - Unit tests ``txsched_modes`` and ``phc_regs``.
+
+Fourth review
+-------------
+
+The gate check against absolute window times, the gate lead, the exact error retirement and the split of the gate-list engine were reviewed from their specification draft before the RTL was merged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - U1
+     - A launch time equal to the opening passes the check at 25 Gb/s and +1000 ppm with T 2.7 ns before the opening, so /S/ and the preamble leave 2.7 ns before it and the SFD and the first data byte also lead it. The draft said only that the first byte could lead, and nothing of /S/ and the preamble.
+     - Serious
+     - Gate times refer to the SFD, as launch times and timestamps do. "Byte time and SFD time" gives every byte that can start before the opening with its largest lead, the proof checks the span from U to E, and the bound checker asserts the allowance of every release. The departure from the literal invariant is in the known-issues list.
+     - Top tests ``gate_launch_at_open`` (six lines, both rates, -1000, 0 and +1000 ppm), whose wire monitor measures the lead of /S/ and the SFD; bound assertion ``a_gate_opening``; the proof in ``dv/formal/gate``.
+   * - U2
+     - With no list running and an admin gate open, a clock step moved the opening to the lead time of the step cycle, so launch-time frames due in the first 13 to 33 ns after the step completed as GATE although the gate never closed.
+     - Serious
+     - A step or set gives every open no-list gate the opening 0 from the report of the cycle after the step.
+     - The test model keeps open no-list gates open across a step. No directed test steps the clock while no list runs and launch-time frames wait (listed in the known issues).
+   * - U3
+     - In ``step_pending_launch_10g`` the retirement rule and the clock-change rule gave different cycles for the LATE completions, the fall of ``settling`` was only bounded, and the completion-queue depth was given nowhere.
+     - Serious
+     - One list of every condition that blocks a decision, with exact cycles and the 16-entry completion queue. Outcomes of Qbv classes in the first 393 cycles after a step while a list runs are not exact, and no test depends on them.
+     - Top tests ``step_pending_launch`` and ``step_pending_launch_10g``.
+   * - U4
+     - A zero-length entry that closes a class did not split its window under the whole-nanosecond definition, while the engine split it, so window_max said 600 ns where the engine reported 300 ns windows, and a 10 Gb/s frame of 501 ns was neither refused nor sent.
+     - Serious
+     - A window is a run of executed open entries, and an entry that closes the class ends it also with an interval of 0. window_max uses the same rule.
+     - Unit tests ``txsched_gcl_basic`` and ``txsched_gcl_random`` with zero-length entries; top tests ``qbv_random_*``, whose random lists can hold them.
+   * - U5
+     - A cycle start taken up to four cycles late after a change time becomes known made a launch at the opening complete as GATE or OK depending on an unspecified cycle, and the closed reports after a cancel had no anchor cycle.
+     - Serious
+     - The lead is 44 ns, so a late cycle start changes no decision when no slew runs. The closed reports after a cancel or replace seen in cycle w + 2 are those of cycles w + 3 to w + 7.
+     - Top tests ``qbv_random_*`` (commits and cancels while lists run); bound assertion ``a_gate_lead``.
+   * - U6
+     - At 10 Gb/s a gate opened by a GCL_ADMIN_GATES write could still be reported closed when a launch at its opening was judged.
+     - Minor
+     - Specified: the first report that shows the gate is that of cycle w + 8, which belongs to the lead time of cycle w + 1.
+     - Top tests ``gcl_nolist_gates_write`` and ``gcl_nolist_gates_write_10g``.
+   * - U7
+     - Neither the proof nor the bound assertion checks the relation between the lead time and the judged slot, so a wrong lead would show only as GATE outcomes.
+     - Minor
+     - The bound checker asserts that every Qbv release was judged on a report whose lead time lies 17 to 29 ns after its slot (``a_gate_lead``), and checks the opening against the SFD allowance (``a_gate_opening``).
+     - Bound assertion ``a_gate_lead`` under every test.
+   * - U8
+     - Entries shorter than the engine can follow delay every cycle's window by the same amount, so a frame that is not too long can wait indefinitely.
+     - Minor
+     - Stated in the specification and the known-issues list.
+     - None (a limit of the design).
