@@ -3,7 +3,8 @@
 
 Run by hand. Without --files the lines are drawn across the units' file lists. With --files
 they are drawn over the files named there, one a line, each optionally followed by its unit
-(needed for a file outside rtl/<unit>/) and the test that should catch its rows. Rows already
+(needed for a file outside rtl/<unit>/) and the test that should catch its rows. A file may
+carry a line range (rtl/secy_rx/ul_secy_rx.sv:500-623), and then only those lines are drawn. Rows already
 in the table are kept as they are, new rows take the numbers after the highest one, and a line
 that is already in the table is never drawn again.
 """
@@ -57,7 +58,10 @@ def unit_sources(unit):
 
 
 def read_file_list(path):
-    """Read the --files list as (file, unit, test) entries; unit and test may be None."""
+    """Read the --files list as (file, lines, unit, test) entries.
+
+    lines is a (first, last) range or None for the whole file; test may be None.
+    """
     entries = []
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
@@ -66,7 +70,12 @@ def read_file_list(path):
                 continue
             if len(words) > 3:
                 raise SystemExit(f"{path}:{number}: expected a file, a unit and a test at most")
-            source = words[0]
+            source, lines = words[0], None
+            span = re.fullmatch(r"(.+):(\d+)-(\d+)", source)
+            if span:
+                source, lines = span.group(1), (int(span.group(2)), int(span.group(3)))
+                if lines[0] > lines[1]:
+                    raise SystemExit(f"{path}:{number}: line range {lines[0]}-{lines[1]} is empty")
             unit = words[1] if len(words) > 1 else None
             if unit is None:
                 parts = source.split("/")
@@ -78,17 +87,19 @@ def read_file_list(path):
                 raise SystemExit(f"{path}:{number}: {unit} is not a unit")
             if not os.path.exists(source):
                 raise SystemExit(f"{path}:{number}: {source} does not exist")
-            entries.append((source, unit, words[2] if len(words) > 2 else None))
+            entries.append((source, lines, unit, words[2] if len(words) > 2 else None))
     if not entries:
         raise SystemExit(f"{path}: no files to draw from")
     return entries
 
 
-def candidates(unit, paths=None):
+def candidates(unit, paths=None, lines=None):
     control, data = [], []
     for path in paths if paths is not None else unit_sources(unit):
         with open(path) as handle:
             for number, text in enumerate(handle, 1):
+                if lines and not lines[0] <= number <= lines[1]:
+                    continue
                 # Leave out a line with a tab, which the table cannot hold
                 if "\t" in text:
                     continue
@@ -141,15 +152,15 @@ def main():
 
     if args.files:
         entries = read_file_list(args.files)
-        groups = [(unit, [source]) for source, unit, _ in entries]
-        tests = {source: test for source, _, test in entries if test}
+        groups = [(unit, [source], lines) for source, lines, unit, _ in entries]
+        tests = {source: test for source, _, _, test in entries if test}
     else:
-        groups = [(unit, None) for unit in UNITS]
+        groups = [(unit, None, None) for unit in UNITS]
         tests = {}
 
     control, data = [], []
-    for unit, paths in groups:
-        unit_control, unit_data = candidates(unit, paths)
+    for unit, paths, lines in groups:
+        unit_control, unit_data = candidates(unit, paths, lines)
         control += [entry for entry in unit_control if tuple(entry.split("\t")[1:]) not in taken]
         data += [entry for entry in unit_data if tuple(entry.split("\t")[1:]) not in taken]
     print(f"draw: {len(control)} control and {len(data)} data lines to draw from")
