@@ -91,6 +91,7 @@ module tb_txsched_gcl;
   longint      hist_ns       [HISTORY];
   int          cycle_count;
   int          last_step_cycle;
+  bit          step_seen;
 
   // Admin side
   logic [7:0]  admin_gates_list    [GCL_ENTRIES];
@@ -164,6 +165,7 @@ module tb_txsched_gcl;
       step_request  = 0;
       ahead_stepped <= 1'b1;
       last_step_cycle = cycle_count + 1;
+      step_seen = 1'b1;
       settle_seen = 1'b0;
       settle_length = 0;
       model_step();
@@ -616,6 +618,10 @@ module tb_txsched_gcl;
     bit calm_steps;
     bit calm_writes;
     int then_epoch;
+    // Check settling from the first cycle out of reset, because only a step may raise it
+    if (rst_n && settling && !step_seen) begin
+      report_error("settling before any step");
+    end
     if (rst_n && cycle_count > 16) begin
       now_ns = hist_ns[cycle_count % HISTORY];
 
