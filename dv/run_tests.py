@@ -12,6 +12,7 @@ import sys
 import time
 
 BUILD_FAILED = 3
+FOUR_STATE = "+four_state"
 MODULE_RE = re.compile(r"^\s*module\s+(?:automatic\s+|static\s+)?([A-Za-z_]\w*)", re.M)
 
 
@@ -108,6 +109,9 @@ def run_one(test, args):
         if not os.path.exists(test.filelist):
             return test, False, f"missing file list {test.filelist}", 0.0, log_path
         duts = " ".join(design_modules(test.filelist))
+        # Name no design module for a four-state run, which then starts at X
+        if FOUR_STATE in test.plusargs:
+            duts = ""
     except OSError as error:
         return test, False, f"cannot read file list: {error}", 0.0, log_path
     command = shlex.split(args.sim_cmd) + [workdir, test.filelist, test.top, str(test.seed), duts] + test.plusargs \

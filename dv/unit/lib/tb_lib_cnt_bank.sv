@@ -254,6 +254,14 @@ module tb_lib_cnt_bank;
     end
     model_clear();
 
+    // Hold the assertions off until after the first edge in reset. In a four-state run every
+    // register is X before that edge, and the RAM checker would see unknown enables.
+    $assertoff(0, u_dut);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    @(negedge clk);
+    $asserton(0, u_dut);
+
     // Sweep from a random memory state, a read offered in the first cycle waits for it
     $display("[%0d] hard reset and sweep", cycles);
     hard_reset();
