@@ -31,7 +31,9 @@ Layout
 Verification gaps
 -----------------
 
-- Two mutant rows are waived (12 in ``ul_ghash`` and 28 in ``ul_txbuf``), with their reasons in ``dv/mutants/waived.tsv``. Rows 23 and 27 in ``ul_secy_rx_parse`` change the parse state only between frames, where the receive MAC never delivers a word, so they are caught by a bound assertion on the parse state and not by a difference at the ports. No mutant row lies in the gate-list engine, the shapers or the counters yet.
+- One mutant row is waived (36 in ``ul_txsched_gcl_change``), with its reason in ``dv/mutants/waived.tsv``. Its fault only makes a change time known 69 cycles later, within the bound of 420 cycles that the specification gives, which no test from the model can observe. Rows 23 and 27 in ``ul_secy_rx_parse`` change the parse state only between frames, where the receive MAC never delivers a word, so they are caught by a bound assertion on the parse state and not by a difference at the ports.
+- The second draw of mutant rows (32 to 43) fell on the gate-list engine, the credit-based shaper and the counter bank. No mutant row lies in ``ul_txsched_gate``, the counter paths of the SecYs or the time pins of ``ul_phc``.
+- The two-state runs did not catch a read one past the end of an array in the counter bank, so ``lib_cnt_bank_four_state`` runs that test again in four states from X. Every other test runs from a two-state random start only.
 - The top-level testbench builds on Verilator in about 9 minutes on 8 cores (19 CPU minutes), so CI runs only ``smoke``, ``macsec_bidir`` and ``launch_exact`` of the top-level tests on it.
 - No make target measures line and branch coverage yet, and the proofs in ``dv/formal`` are run by ``make formal`` outside CI.
 - ``qbv_random`` aims one gated launch time in four at an opening of its class, but lists that give the class no opening before the end of a run leave fewer. The listed seeds placed 182 of 933 (about 20 %).
