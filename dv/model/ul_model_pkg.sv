@@ -322,10 +322,11 @@ package ul_model_pkg;
       mtime_t high;
       low = (pos_time[i-1] + pos_time[i] + 1) >> 1;
       high = (pos_time[i] + pos_time[i+1] + 1) >> 1;
+      // Keep the last match. A backward step shorter than the search repeats the launch time
+      // within it, and the scheduler judges the frame against the time after the step.
       if (launch >= low && launch < high) begin
         cycle = pos_cycle[i];
         lane = pos_lane[i];
-        return;
       end
     end
   endfunction
