@@ -82,6 +82,7 @@
   `TB_TEST(qbv_random)
   `TB_TEST(gcl_cancel_after_lock)
   `TB_TEST(gcl_nolist_gates_write)
+  `TB_TEST(gcl_nolist_step)
   `TB_TEST(gcl_swap_toolong_launch)
   `TB_TEST(gate_launch_at_open)
   `TB_TEST(gate_exact_fit)
@@ -2252,6 +2253,128 @@
     for (int i = 0; i < 2; i++) qbv_send(4, 1'b0, '0, 500, 1'b0, 0, f, TX_ST_OK, $sformatf("class 4 kept open, frame %0d", i));
     qbv_check_all();
     qbv_check_oper("no list");
+  endtask
+
+  // Review case U2: while no list runs, a step or set leaves every open admin gate open, so
+  // launch-time frames due just after the new time ahead are sent at their positions. Frames
+  // the step jumps over complete as LATE, and a class whose admin gate is closed as GATE.
+  task automatic test_gcl_nolist_step();
+    string kinds[$];
+    longint values[$];
+    longint offsets[$];
+    longint offsets_forward[9] = '{10, 14, 17, 20, 23, 27, 33, 45, 60};
+    longint offsets_back[6] = '{12, 16, 20, 26, 33, 50};
+    longint offsets_set[6] = '{10, 15, 20, 26, 33, 50};
+    qbv_frame opened[$];
+    int adjust_index[$];
+    mtime_t close;
+    longint write_lag;
+    int in_window[string];
+    set_memory_random(0);
+    qbv_start();
+    qbv_ring(6, 1'b1, 1'b1);
+    qbv_ring(5, 1'b1, 1'b1);
+    qbv_ring(4, 1'b1, 1'b1);
+    tb_top.sw.rx_secy_config(VALIDATE_DISABLED, 1'b1, 0);
+    qbv_rate_from_plusarg();
+
+    // Open classes 6 and 4, close class 5
+    qbv_gates_write(8'h50, close);
+    qbv_wait_until(ns_after(close, 1_000));
+
+    // Forward step, backward step and set, each with the class 6 frame at several distances
+    // from the new time ahead
+    foreach (offsets_forward[i]) begin
+      kinds.push_back("step");
+      values.push_back(40);
+      offsets.push_back(offsets_forward[i]);
+    end
+    foreach (offsets_back[i]) begin
+      kinds.push_back("step");
+      values.push_back(-20);
+      offsets.push_back(offsets_back[i]);
+    end
+    foreach (offsets_set[i]) begin
+      kinds.push_back("set");
+      values.push_back(2_000);
+      offsets.push_back(offsets_set[i]);
+    end
+
+    // Cycles from the start of the adjustment call to its write handshake, refined each round
+    write_lag = 4;
+    foreach (kinds[round]) begin
+      mtime_t write_at;
+      mtime_t ahead;
+      longint predicted;
+      longint called;
+      string label;
+      qbv_frame f;
+      qbv_frame g;
+      write_at = ns_after(qbv_now(), 5_000);
+
+      // Predict the new time ahead, taking the write to reach time ahead 10 cycles after its
+      // handshake on the idle wire
+      predicted = clock_model.cycle_before(write_at) + 1 + write_lag;
+      if (kinds[round] == "set") begin
+        ahead = {64'(ns_after(write_at, values[round]) >> 32), 32'h0};
+      end else begin
+        ahead = ns_after(clock_model.now(predicted + ADJUST_DELAY + AHEAD_CYCLES), values[round]);
+      end
+      label = $sformatf("round %0d, %s %0d", round, kinds[round], values[round]);
+
+      // Post the frames: class 6 near the new time ahead, class 4 where the jump passes over
+      // it, class 5 behind its closed gate. A class 6 position decided up to 10 cycles after
+      // the change completes as LATE, which reaches about 18 ns at 10 Gb/s.
+      qbv_send(6, 1'b1, ns_after(ahead, offsets[round]), 100, 1'b0, 0, f,
+               (offsets[round] >= 20) ? TX_ST_OK : -1,
+               $sformatf("%s: class 6 due %0d ns after the new time ahead", label, offsets[round]));
+      opened.push_back(f);
+      if (values[round] > 0) begin
+        qbv_send(4, 1'b1, ns_after(ahead, (kinds[round] == "set") ? -500 : -20), 100, 1'b0, 0, g,
+                 TX_ST_LATE, $sformatf("%s: class 4 jumped over", label));
+      end
+      qbv_send(5, 1'b1, ns_after(ahead, 100), 100, 1'b0, 0, g, TX_ST_GATE,
+               $sformatf("%s: class 5 behind its closed gate", label));
+
+      // Adjust the clock with the frames waiting and receive traffic across the change
+      qbv_wait_until(ns_after(write_at, -500));
+      qbv_rx_load(rate10 ? 20 : 40);
+      qbv_wait_until(write_at);
+      called = tb_top.cycle;
+      $display("%s: %s with launch-time frames waiting, predicted new time ahead %s", name, label,
+               mtime_str(ahead));
+      qbv_adjust(kinds[round], values[round]);
+      adjust_index.push_back(qbv_adjustments.size() - 1);
+      if (kinds[round] == "step") write_lag = tb_top.csr.write_cycle - called;
+      qbv_wait_until(ns_after(qbv_now(), 3_000));
+    end
+    qbv_check_all();
+
+    // Distance of every class 6 frame from the new time ahead, with the cycle the timestamps
+    // gave the adjustment
+    foreach (opened[i]) begin
+      qbv_adjustment a;
+      mtime_t ahead;
+      real distance;
+      a = qbv_adjustments[adjust_index[i]];
+      ahead = clock_model.now(a.ahead_cycle + AHEAD_CYCLES);
+      distance = units_to_ns(mtime_diff(opened[i].post.launch_time, ahead));
+      $display("%s: %s %0d reached time ahead in cycle %0d, class 6 due %.2f ns after it completed %s",
+               name, a.kind, a.value, a.ahead_cycle, distance, status_name(opened[i].post.status));
+      if (opened[i].post.status == TX_ST_OK && distance >= 13.0 && distance <= 33.0) begin
+        in_window[$sformatf("%s %0d", a.kind, a.value)]++;
+      end
+    end
+
+    // The window of the review finding must have been hit after every kind of change
+    foreach (kinds[round]) begin
+      string key;
+      key = $sformatf("%s %0d", kinds[round], values[round]);
+      if (!in_window.exists(key)) begin
+        fail($sformatf("no class 6 frame due 13 to 33 ns after the new time ahead of a %s was sent", key));
+        in_window[key] = -1;
+      end
+    end
   endtask
 
   // Review case T6: launch-time frames due after a pending change reach the head before it. The
