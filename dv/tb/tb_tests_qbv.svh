@@ -2316,7 +2316,8 @@
       // handshake on the idle wire
       predicted = clock_model.cycle_before(write_at) + 1 + write_lag;
       if (kinds[round] == "set") begin
-        ahead = {64'(ns_after(write_at, values[round]) >> 32), 32'h0};
+        ahead = ns_after(clock_model.now(predicted - write_lag), values[round]);
+        ahead = {ahead[95:32], 32'h0};
       end else begin
         ahead = ns_after(clock_model.now(predicted + ADJUST_DELAY + AHEAD_CYCLES), values[round]);
       end
