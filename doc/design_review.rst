@@ -287,7 +287,7 @@ The gate check against absolute window times, the gate lead, the exact error ret
      - With no list running and an admin gate open, a clock step moved the opening to the lead time of the step cycle, so launch-time frames due in the first 13 to 33 ns after the step completed as GATE although the gate never closed.
      - Serious
      - A step or set gives every open no-list gate the opening 0 from the report of the cycle after the step.
-     - The test model keeps open no-list gates open across a step. No directed test steps the clock while no list runs and launch-time frames wait (listed in the known issues).
+     - Top tests ``gcl_nolist_step`` and ``gcl_nolist_step_10g``.
    * - U3
      - In ``step_pending_launch_10g`` the retirement rule and the clock-change rule gave different cycles for the LATE completions, the fall of ``settling`` was only bounded, and the completion-queue depth was given nowhere.
      - Serious

@@ -40,7 +40,7 @@ Verification gaps
 - The test model accepts either outcome for Qbv decisions in the 393 cycles after a step or set while a list runs, and within about 40 ns of time ahead around a cancel or replace of a known change. It does not use the exact report cycles w + 3 to w + 7 of a cancel or replace.
 - The test model does not model a forward or backward slew in the gate check, and no top-level test runs a slew with gated frames, so the slew allowance K and the slew distances of the release rules are not checked at the top level (the unit tests ``txsched_slew_*`` run slews through the scheduler).
 - The shaper tests judge the gate at the time ahead of the slot, not at the lead time of cycle t - 7 that the shaper sees.
-- No directed test steps the clock while no list runs and a launch-time frame of a Qbv class waits behind an open admin gate (review finding U2). The test model follows the rule, but only random tests can reach it.
+- ``gcl_nolist_step`` and ``gcl_nolist_step_10g`` run at the nominal rate only, without a slew. A step or set while no list runs is not tested with a rate offset or while a slew runs.
 - Every test runs on one fixed seed in CI. The top-level gate-list, shaper, time-pin and counter tests were also run on a few more seeds outside CI.
 - The top-level tests cannot reach a counter near 2^32 or 2^64, or the 64-cycle SLVERR of a counter read. The unit test ``lib_cnt_bank`` covers the carry between the two halves.
 - A register access in the first cycle after a soft reset ends is not provable at the top level, because software sees the end of a soft reset only by polling STATUS. The tests offer the next access back to back after that read.
