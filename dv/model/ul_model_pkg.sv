@@ -48,15 +48,15 @@ package ul_model_pkg;
   endfunction
 
   // Add a signed number of 2^-32 ns units
-  function automatic mtime_t mtime_add(mtime_t t, longint units);
+  function automatic mtime_t mtime_add(mtime_t t, longint amount);
     mtime_t delta;
-    delta = {{32{units[63]}}, units};
+    delta = {{32{amount[63]}}, amount};
     return t + delta;
   endfunction
 
   // Difference in nanoseconds as a real, for reports
-  function automatic real units_to_ns(longint units);
-    return real'(units) / 4294967296.0;
+  function automatic real units_to_ns(longint amount);
+    return real'(amount) / 4294967296.0;
   endfunction
 
   // Floor of a signed division by a positive divisor
