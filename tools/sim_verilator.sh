@@ -2,6 +2,8 @@
 # Build a testbench on Verilator once, then run one test on it
 # usage: sim_verilator.sh WORKDIR FILELIST TOP SEED "DUT MODULES" [+plusargs...]
 # Exit 0 on a clean run, 3 when the sources did not build, otherwise the run's code.
+# SIM_BUILD_ONLY=1 stops after the build, SIM_BUILD_JOBS sets its parallel jobs and
+# SIM_CONFIG names a Verilator configuration file that every build reads.
 set -u
 workdir=$1
 filelist=$2
@@ -9,17 +11,52 @@ top=$3
 seed=$4
 shift 5
 
-key=$(echo "$filelist $top" | md5sum | cut -c1-12)
+jobs=${SIM_BUILD_JOBS:-$(nproc)}
+config=${SIM_CONFIG:-}
+key=$(echo "$filelist $top $config" | md5sum | cut -c1-12)
 objdir="build/verilator/$top-$key"
 mkdir -p "$objdir" "$workdir"
+
+# Build with line, branch and user coverage, and compile at -O1 and the
+# constructors at -O0 to keep the build of the top-level testbench short
+flags=(
+  --binary --timing --assert
+  --coverage-line --coverage-user
+  -Wno-fatal -Wno-lint -Wno-style
+  --x-assign unique --x-initial unique
+  --output-split 20000 --output-split-cfuncs 1000
+  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+)
+
+# Share the compiled Verilator runtime between testbenches through the compiler cache
+if command -v ccache >/dev/null 2>&1; then
+  export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
+  flags+=(-MAKEFLAGS OBJCACHE=ccache)
+fi
+
+# Keep a binary whose options match and whose sources are older, whatever the job count
+identity="${flags[*]} $config -f $filelist --top-module $top"
+binary=$objdir/V$top
+up_to_date() {
+  [ -x "$binary" ] && [ -f "$objdir/V${top}__ver.d" ] || return 1
+  [ "$(cat "$objdir/identity" 2>/dev/null)" = "$identity" ] || return 1
+  local source
+  for source in $(sed 's/^[^:]*://' "$objdir/V${top}__ver.d" | tr -d '\\'); do
+    [ "$source" -nt "$binary" ] && return 1
+  done
+  return 0
+}
 
 # Rebuild under a lock so that tests of one testbench share the binary
 (
   flock 9
+  if up_to_date; then
+    exit 0
+  fi
   echo "verilator --binary -f $filelist --top-module $top -Mdir $objdir"
-  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --output-split 20000 --output-split-cfuncs 1000 \
-    --x-assign unique --x-initial unique -j "$(nproc)" \
+  start=$(date +%s)
+  rm -f "$objdir/identity"
+  verilator "${flags[@]}" --output-groups "$jobs" -j "$jobs" $config \
     -f "$filelist" --top-module "$top" -Mdir "$objdir" >"$objdir/build.log" 2>&1
   status=$?
   if [ $status -ne 0 ]; then
@@ -27,6 +64,19 @@ mkdir -p "$objdir" "$workdir"
     echo "ERROR: Verilator build failed for $top"
     exit 3
   fi
+  echo "$identity" >"$objdir/identity"
+
+  # Log the CPU time of the build and its compilers
+  times >"$objdir/times"
+  cpu=$(tail -n 1 "$objdir/times" | awk '{
+    split($1, u, /[ms]/); split($2, s, /[ms]/); printf "%.0f", u[1] * 60 + u[2] + s[1] * 60 + s[2] }')
+  echo "verilator: $top ready after $(( $(date +%s) - start )) s, build CPU $cpu s" \
+    | tee -a "$objdir/build.log"
 ) 9>"$objdir.lock" || exit 3
 
-exec "$objdir/V$top" +verilator+seed+"$seed" +verilator+rand+reset+2 "$@"
+if [ "${SIM_BUILD_ONLY:-0}" = 1 ]; then
+  exit 0
+fi
+
+exec "$binary" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+  +verilator+coverage+file+"$workdir/coverage.dat" "$@"
