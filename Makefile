@@ -17,17 +17,20 @@ SYNTH_UNITS  ?= phc csr txdma txbuf txsched secy_tx gcm txmac rxmac secy_rx rxdm
 
 PYTHON ?= python3
 
+# Coverage settings, shared by every Verilator build so that each testbench builds once
+COVER_POINTS ?= dv/coverage/cover_points.txt
+EXCLUSIONS   ?= dv/coverage/exclusions.txt
+COV_MINIMUM  ?= 90
+SIM_CONFIG   ?= dv/coverage/coverage.vlt
+SIM_BUILD_JOBS ?= $(JOBS)
+export SIM_CONFIG SIM_BUILD_JOBS
+
 # Run every list line, or one test with TEST=name [SEED=n]
-ifeq ($(SIM),verilator)
-  ifeq ($(TEST),)
-    TEST_SELECT = --lists dv/tests/verilator.list
-  endif
-endif
 ifneq ($(TEST),)
   TEST_SELECT = --test $(TEST) $(if $(SEED),--seed $(SEED))
 endif
 
-.PHONY: all lint test elab model formal synth pnr mutants clean
+.PHONY: all lint test elab model coverage formal synth pnr mutants clean
 
 all: lint elab test
 
@@ -41,6 +44,17 @@ lint:
 test:
 	$(PYTHON) dv/run_tests.py --sim-cmd "$(SIM_CMD)" --sim-name $(SIM) \
 	  --jobs $(JOBS) --timeout $(TIMEOUT) --build $(BUILD)/test $(TEST_SELECT)
+
+coverage:
+	rm -rf $(BUILD)/coverage
+	@run=0; \
+	$(PYTHON) dv/run_tests.py --sim-cmd "$(SIM_verilator)" --sim-name verilator --prebuild \
+	  --jobs $(JOBS) --timeout $(TIMEOUT) --build $(BUILD)/coverage \
+	  --results $(BUILD)/coverage/results.tsv || run=1; \
+	$(PYTHON) dv/coverage/report.py --results $(BUILD)/coverage/results.tsv \
+	  --merged $(BUILD)/coverage/merged.dat --points $(COVER_POINTS) --exclusions $(EXCLUSIONS) \
+	  --minimum $(COV_MINIMUM) --holes $(BUILD)/coverage/holes.md || run=1; \
+	exit $$run
 
 elab:
 	$(ELAB_CMD) $(FILELIST) $(TOP) $(MACRO_DIR) $(BUILD)/elab

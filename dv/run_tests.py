@@ -99,6 +99,59 @@ def design_modules(filelist):
     return sorted(set(modules))
 
 
+def source_bytes(filelist):
+    total = 0
+    for path in expand_filelist(filelist):
+        if os.path.exists(path):
+            total += os.path.getsize(path)
+    return total
+
+
+def prebuild(tests, args):
+    """Build the large testbenches one at a time on every job, and return the ones that failed.
+
+    The small testbenches build at their first test on one job each, so that their tests
+    can start while the others build.
+    """
+    benches = []
+    for test in tests:
+        key = (test.filelist, test.top)
+        if key not in benches and source_bytes(test.filelist) > args.large_bench:
+            benches.append(key)
+    failed = {}
+    for filelist, top in benches:
+        start = time.time()
+        workdir = os.path.join(args.build, args.sim_name, "build", top)
+        os.makedirs(workdir, exist_ok=True)
+        log_path = os.path.join(workdir, "log")
+        env = dict(os.environ, SIM_BUILD_ONLY="1", SIM_BUILD_JOBS=str(max(1, args.jobs)))
+        command = shlex.split(args.sim_cmd) + [workdir, filelist, top, "1", ""]
+        print(f"build: {top} ({filelist}) on {args.jobs} jobs", flush=True)
+        with open(log_path, "w") as log:
+            code = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, env=env).returncode
+        elapsed = time.time() - start
+        if code != 0:
+            failed[(filelist, top)] = f"build failed with code {code} [{log_path}]"
+            print(f"build: FAIL {top} after {elapsed:.0f} s [{log_path}]", flush=True)
+        else:
+            print(f"build: {top} ready in {elapsed:.0f} s", flush=True)
+    return failed
+
+
+def interleave(tests):
+    """Order the tests round-robin over testbenches, largest testbench first."""
+    groups = {}
+    for test in tests:
+        groups.setdefault((test.filelist, test.top), []).append(test)
+    order = sorted(groups, key=lambda key: -source_bytes(key[0]) if os.path.exists(key[0]) else 0)
+    ordered = []
+    while any(groups[key] for key in order):
+        for key in order:
+            if groups[key]:
+                ordered.append(groups[key].pop(0))
+    return ordered
+
+
 def run_one(test, args):
     workdir = os.path.join(args.build, args.sim_name, f"{test.name}_{test.seed}")
     os.makedirs(workdir, exist_ok=True)
@@ -112,9 +165,10 @@ def run_one(test, args):
         return test, False, f"cannot read file list: {error}", 0.0, log_path
     command = shlex.split(args.sim_cmd) + [workdir, test.filelist, test.top, str(test.seed), duts] + test.plusargs \
         + [f"+test_name={test.name}"]
+    env = dict(os.environ, SIM_BUILD_JOBS="1") if args.prebuild else None
     with open(log_path, "w") as log:
         try:
-            result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, timeout=args.timeout)
+            result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, timeout=args.timeout, env=env)
             code = result.returncode
         except subprocess.TimeoutExpired:
             return test, False, f"time-out after {args.timeout} s", time.time() - start, log_path
@@ -146,6 +200,11 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--build", default="build/test")
+    parser.add_argument("--prebuild", action="store_true",
+                        help="build the large testbenches first, the others at their first test")
+    parser.add_argument("--large-bench", type=int, default=500000,
+                        help="source bytes above which a testbench builds on every job")
+    parser.add_argument("--results", default="", help="write one line per test to this file")
     args = parser.parse_args()
 
     lists = sorted(glob.glob(args.lists))
@@ -178,21 +237,46 @@ def main():
     failures = len(errors)
     known_failures = 0
     passes = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_one, test, args) for test in tests]
-        for future in concurrent.futures.as_completed(futures):
-            test, ok, reason, elapsed, log_path = future.result()
-            label = f"{test.name} seed={test.seed} ({elapsed:.1f} s)"
-            if ok:
-                passes += 1
-                note = " (listed as known failing)" if test.name in known else ""
-                print(f"PASS {label}{note}", flush=True)
-            elif test.name in known:
-                known_failures += 1
-                print(f"FAIL {label}: {reason}, known failing: {known[test.name]} [{log_path}]", flush=True)
-            else:
-                failures += 1
-                print(f"FAIL {label}: {reason} [{log_path}]", flush=True)
+    results = []
+
+    # Build the large testbenches first, then spread the tests over the testbenches
+    broken = prebuild(tests, args) if args.prebuild else {}
+    runnable = [test for test in tests if (test.filelist, test.top) not in broken]
+    if args.prebuild:
+        runnable = interleave(runnable)
+    outcomes = [(test, False, broken[(test.filelist, test.top)], 0.0, "")
+                for test in tests if (test.filelist, test.top) in broken]
+
+    def finished():
+        yield from outcomes
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+            futures = [pool.submit(run_one, test, args) for test in runnable]
+            for future in concurrent.futures.as_completed(futures):
+                yield future.result()
+
+    for test, ok, reason, elapsed, log_path in finished():
+        workdir = os.path.join(args.build, args.sim_name, f"{test.name}_{test.seed}")
+        label = f"{test.name} seed={test.seed} ({elapsed:.1f} s)"
+        if ok:
+            passes += 1
+            status = "pass"
+            note = " (listed as known failing)" if test.name in known else ""
+            print(f"PASS {label}{note}", flush=True)
+        elif test.name in known:
+            known_failures += 1
+            status = "known"
+            print(f"FAIL {label}: {reason}, known failing: {known[test.name]} [{log_path}]", flush=True)
+        else:
+            failures += 1
+            status = "fail"
+            print(f"FAIL {label}: {reason} [{log_path}]", flush=True)
+        results.append((test.name, test.seed, status, f"{elapsed:.1f}", workdir, test.origin, reason))
+
+    if args.results:
+        os.makedirs(os.path.dirname(os.path.abspath(args.results)), exist_ok=True)
+        with open(args.results, "w") as handle:
+            for row in sorted(results):
+                handle.write("\t".join(str(field) for field in row) + "\n")
 
     total = len(tests)
     print(f"summary: {passes} passed, {failures} failed, {known_failures} known failing, "
