@@ -60,13 +60,7 @@ elab:
 	$(ELAB_CMD) $(FILELIST) $(TOP) $(MACRO_DIR) $(BUILD)/elab
 
 formal:
-	bash dv/formal/gcm/run_formal.sh $(BUILD)/formal/gcm
-	rm -rf $(BUILD)/formal/pn
-	cd dv/formal/secy_rx && sby -f -d $(abspath $(BUILD))/formal/pn pn.sby
-	grep -q "DONE (PASS" $(BUILD)/formal/pn/logfile.txt
-	rm -rf $(BUILD)/formal/gate
-	cd dv/formal/gate && sby -f -d $(abspath $(BUILD))/formal/gate gate.sby
-	grep -q "DONE (PASS" $(BUILD)/formal/gate/logfile.txt
+	bash dv/formal/prove.sh $(BUILD)/formal
 
 model:
 	$(MODEL_CMD) dv/murphi $(BUILD)/model
