@@ -1627,3 +1627,43 @@ The Late test comes before the ICV result, so a replayed frame with a bad ICV co
 For the XPN suites the commit can differ from a one-frame-at-a-time receiver in one case. A frame is parsed, and its upper PN half recovered, while earlier frames are still in flight. If an earlier frame then moves the lowest acceptable PN across a 2^32 boundary, the later frame was decrypted with the old upper half. The commit sees the different recovered half and treats the frame as having a bad ICV, where a one-frame-at-a-time receiver would have accepted it. This needs PNs that jump by nearly 2^32 between frames in flight, which a conforming transmitter never sends. The Murphi model of the receive pipeline found this case.
 
 The receive MAC ends a frame longer than 2,040 bytes, FCS included, with a length error. A frame cut off by RX_ENABLE or by the counter sweep ends with a code error and is discarded. A frame that starts while the receive buffer or the record queue lacks room for a maximum-length frame is discarded whole, counted as Overrun and sets IRQ_RX_CAUSE[3]. It gets no record.
+
+Verification
+------------
+
+Coverage
+~~~~~~~~
+
+``make coverage`` runs every test of ``dv/tests/regress`` on one Verilator build of each testbench with line, branch and user coverage, merges the data files of all tests and reports lines and branches per unit of ``rtl/``. The bound checkers in ``rtl/*/chk`` and the memory models in ``rtl/lib/macros`` are not counted. The target fails when lines or branches in total fall below 90%, when a test fails or does not run, when a data file is missing or has a line that cannot be read, and when a cover point of ``dv/coverage/cover_points.txt`` has a bin with no hits or is absent from the data. A test in ``dv/known_failing.list`` is run and reported but does not fail the target.
+
+A line or branch is excluded only when no input can reach it. Each exclusion is a line of ``dv/coverage/exclusions.txt`` with the file, the line or range and the reason, and the report prints how many lines and branches the exclusions took out.
+
+Proofs
+~~~~~~
+
+``make formal`` runs each proof under its own time limit. A proof passes only when SymbiYosys ends it with ``DONE (PASS, rc=0)``. An undecided result, an error or a time-out fails the target. Every property is also asserted under simulation by a bound checker.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 22 14 38
+
+   * - Property
+     - Job
+     - Depth
+     - Bound checker
+   * - The S-box equals its reference for all 256 inputs
+     - ``dv/formal/gcm/gcm_sbox.sby``
+     - 1 (BMC)
+     - ``ul_aes_stage_chk`` (``a_sbox``), on every byte of every AES stage
+   * - The 16-bit Karatsuba split equals the shift-and-XOR product for every operand pair
+     - ``dv/formal/gcm/gcm_kara16.sby``
+     - 1 (BMC)
+     - ``ul_gf128_mul_chk`` (``a_product``), which checks the whole 128-bit product that the split builds
+   * - PN recovery and the replay decision for every next PN, window and 32-bit lower PN
+     - ``dv/formal/secy_rx/pn.sby``
+     - 20 (k-induction)
+     - ``ul_secy_rx_pn_chk``, at every commit
+   * - No frame byte crosses a gate close
+     - ``dv/formal/gate/gate.sby``
+     - 14 (k-induction)
+     - ``ul_txsched_chk`` (``a_gate_release``), on every release
