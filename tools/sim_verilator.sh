@@ -13,6 +13,12 @@ shift 5
 
 jobs=${SIM_BUILD_JOBS:-$(nproc)}
 config=${SIM_CONFIG:-}
+
+# Read the settings that a testbench folder keeps for Verilator
+local_config=$(dirname "$filelist")/verilator.vlt
+if [ -f "$local_config" ]; then
+  config="$config $local_config"
+fi
 key=$(echo "$filelist $top $config" | md5sum | cut -c1-12)
 objdir="build/verilator/$top-$key"
 mkdir -p "$objdir" "$workdir"
