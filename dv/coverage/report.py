@@ -271,7 +271,7 @@ def write_holes(path, units, total, groups, count, cover_results):
         for group in groups[:count]:
             span = f"{group['first']}-{group['last']}" if group["last"] != group["first"] else str(group["first"])
             handle.write(f"| {group['file']} | {span} | {group['lines']} | {group['branches']} |\n")
-        handle.write("\n## Cover points not met\n\n| Name | Hits | Data points matched |\n|---|---|---|\n")
+        handle.write("\n## Cover points not met\n\n| Name | Hits | Statements matched |\n|---|---|---|\n")
         for name, hits, matched in cover_results:
             if hits == 0 or matched != 1:
                 handle.write(f"| {name} | {hits} | {matched} |\n")
@@ -329,13 +329,17 @@ def main():
     for name, description in cover_points:
         matches = [point for point in points if point.kind in COVER_TYPES and name in point.name]
         hits = sum(point.count for point in matches)
-        cover_results.append((name, hits, len(matches)))
         print(f"  {name:<40} {hits:>9}  {description}")
+
+        # One statement bound in several testbenches writes one entry per testbench
+        statements = {(point.kind, point.file, point.line, point.comment, point.fields.get("bin", ""))
+                      for point in matches}
+        cover_results.append((name, hits, len(statements)))
         if not matches:
             problems.append(f"cover point {name} is absent from the data")
-        elif len(matches) > 1:
+        elif len(statements) > 1:
             shown = ", ".join(point.name for point in matches[:4])
-            problems.append(f"cover point {name} names {len(matches)} data points: {shown}")
+            problems.append(f"cover point {name} names {len(statements)} statements: {shown}")
         elif hits == 0:
             problems.append(f"cover point {name} was never hit")
 
