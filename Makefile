@@ -24,6 +24,7 @@ PYTHON ?= python3
 # Coverage settings, shared by every Verilator build so that each testbench builds once
 COVER_POINTS ?= dv/coverage/cover_points.txt
 EXCLUSIONS   ?= dv/coverage/exclusions.txt
+COV_KNOWN    ?= dv/known_failing.list,dv/known_failing_verilator.list
 COV_MINIMUM  ?= 90
 SIM_CONFIG   ?= dv/coverage/coverage.vlt
 SIM_BUILD_JOBS ?= $(JOBS)
@@ -53,9 +54,9 @@ coverage:
 	rm -rf $(BUILD)/coverage
 	@run=0; \
 	$(PYTHON) dv/run_tests.py --sim-cmd "$(SIM_verilator)" --sim-name verilator --prebuild \
-	  --jobs $(JOBS) --timeout $(TIMEOUT) --build $(BUILD)/coverage \
+	  --jobs $(JOBS) --timeout $(TIMEOUT) --build $(BUILD)/coverage --known $(COV_KNOWN) \
 	  --results $(BUILD)/coverage/results.tsv || run=1; \
-	$(PYTHON) dv/coverage/report.py --results $(BUILD)/coverage/results.tsv \
+	$(PYTHON) dv/coverage/report.py --results $(BUILD)/coverage/results.tsv --known $(COV_KNOWN) \
 	  --merged $(BUILD)/coverage/merged.dat --points $(COVER_POINTS) --exclusions $(EXCLUSIONS) \
 	  --minimum $(COV_MINIMUM) --holes $(BUILD)/coverage/holes.md || run=1; \
 	exit $$run

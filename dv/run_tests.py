@@ -49,9 +49,10 @@ def read_lists(paths):
     return tests, errors
 
 
-def read_known(path):
+def read_known(paths):
+    """Read one known-failing list, or several separated by commas; each must exist."""
     known = {}
-    if os.path.exists(path):
+    for path in paths.split(","):
         with open(path) as handle:
             for line in handle:
                 text = line.strip()
