@@ -16,5 +16,7 @@ bind ul_txsched_cbs ul_txsched_cbs_chk #(
     .shaper_class(c_class),
     .wire_left   (wire_left),
     .debit_left  (debit_left),
-    .credit      (credit)
+    .credit      (credit),
+    .hi_limit    (b_hi),
+    .lo_limit    (b_lo)
 );

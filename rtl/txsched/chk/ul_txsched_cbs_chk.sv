@@ -18,7 +18,9 @@ module ul_txsched_cbs_chk
     input logic        [    CLASS_W-1:0] shaper_class[SHAPERS],
     input logic        [   CYCLES_W-1:0] wire_left   [SHAPERS],
     input logic        [   CYCLES_W-1:0] debit_left  [SHAPERS],
-    input logic signed [   CREDIT_W-1:0] credit      [SHAPERS]
+    input logic signed [   CREDIT_W-1:0] credit      [SHAPERS],
+    input logic signed [   CREDIT_W-1:0] hi_limit    [SHAPERS],
+    input logic signed [   CREDIT_W-1:0] lo_limit    [SHAPERS]
 );
 
   // A frame of a class never overlaps the previous one by more than a few cycles
@@ -81,6 +83,20 @@ module ul_txsched_cbs_chk
     c_negative :
     cover property (@(posedge clk) disable iff (!rst_n) active[s] && (credit[s] < 0));
   end
+
+  // Credit held at each nonzero limit, per shaper
+  cov_cbs0_credit_at_hi :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      active[0] && hi_limit[0] != '0 && credit[0] == hi_limit[0]);
+  cov_cbs0_credit_at_lo :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      active[0] && lo_limit[0] != '0 && credit[0] == lo_limit[0]);
+  cov_cbs1_credit_at_hi :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      active[1] && hi_limit[1] != '0 && credit[1] == hi_limit[1]);
+  cov_cbs1_credit_at_lo :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      active[1] && lo_limit[1] != '0 && credit[1] == lo_limit[1]);
 
   // Classes without an active shaper are never held
   a_unshaped_allowed :
