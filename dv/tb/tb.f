@@ -10,3 +10,4 @@ dv/tb/tb_pcs_rx_drv.sv
 dv/tb/tb_sw.sv
 dv/tb/tb_tests.sv
 dv/tb/tb_top.sv
+dv/tb/tb_cover.sv
