@@ -1423,6 +1423,7 @@ module tb_tests
   `include "tb_tests_cbs.svh"
   `include "tb_tests_cnt.svh"
   `include "tb_tests_time.svh"
+  `include "tb_tests_cover.svh"
 
   // ---------------------------------------------------------------------
   // Run and finish
