@@ -10,8 +10,8 @@ module tb_cover
 
   // Slack beyond the previous frame's wire bytes that still counts as back to back
   localparam int BACK_TO_BACK_SLACK = 8;
-  // One word of byte times: a gap that ends this close to the close ends at the close
-  localparam int GATE_END_SLACK = 8;
+  // Two words of byte times: a frame whose span ends this close before the close ends at it
+  localparam int GATE_END_SLACK = 16;
   // Cycles between polls of the gate-list model
   localparam int SCHEDULE_POLL = 16;
 
@@ -71,8 +71,8 @@ module tb_cover
   tb_tx_post   last_on_wire;
   int          posts_seen = 0;
   int          completions_seen = 0;
-  logic        an_switch_back_to_back;
-  logic        offset_50_short;
+  logic        an_switch_back_to_back = 1'b0;
+  logic        offset_50_short = 1'b0;
 
   // Frames on the wire one after the other, with no more idle than alignment adds
   function automatic bit back_to_back(tb_tx_post first, tb_tx_post second);
@@ -168,8 +168,8 @@ module tb_cover
   endfunction
 
   int          changes_seen = 0;
-  logic        swap_launch_pending;
-  logic        extension_taken;
+  logic        swap_launch_pending = 1'b0;
+  logic        extension_taken = 1'b0;
 
   // Every change of the gate-list model that time ahead has passed
   always @(posedge clk) begin
@@ -212,9 +212,9 @@ module tb_cover
   logic [CSR_DATA_W-1:0] write_data;
   bit                    addr_seen = 0;
   bit                    data_seen = 0;
-  logic                  step_launch_pending;
-  logic                  tx_soft_reset_traffic;
-  logic                  rx_soft_reset_traffic;
+  logic                  step_launch_pending = 1'b0;
+  logic                  tx_soft_reset_traffic = 1'b0;
+  logic                  rx_soft_reset_traffic = 1'b0;
 
   // Traffic in each direction as the testbench sees it. The monitor's idle state is its first
   // enumeration value.
@@ -274,8 +274,8 @@ module tb_cover
   // Hard reset under traffic
   // ---------------------------------------------------------------------
   logic reset_level = 1'b0;
-  logic hard_reset_tx_traffic;
-  logic hard_reset_rx_traffic;
+  logic hard_reset_tx_traffic = 1'b0;
+  logic hard_reset_rx_traffic = 1'b0;
 
   always @(posedge clk) begin
     hard_reset_tx_traffic <= 1'b0;
@@ -355,7 +355,7 @@ module tb_cover
       tb_tx_post p;
       tb_wire_frame w;
       mtime_t first;
-      mtime_t last;
+      mtime_t span;
       mtime_t close;
       longint slack;
       string key;
@@ -366,11 +366,11 @@ module tb_cover
       w = by_time[key];
       first = clock_model.now(w.start_cycle)
             + 96'(w.start_lane) * 96'(byte_time(clock_model.incr_at(w.start_cycle), rate10));
-      last = clock_model.now(w.end_cycle)
-           + 96'(w.end_lane + GAP_BYTES) * 96'(byte_time(clock_model.incr_at(w.end_cycle), rate10));
+      span = 96'(wire_units(wire_bytes(p.frame.size(), p.macsec,
+                                       p.macsec && secy_model.tx_sc[p.sc].include_sci), rate10));
       slack = longint'(GATE_END_SLACK) * longint'(byte_time(clock_model.incr_at(w.end_cycle), rate10));
-      close = schedule.close_after(p.cls, first, mtime_add(last, slack + 1));
-      if (close >= last && mtime_diff(close, last) <= slack) gate_close.sample(1'b1);
+      close = schedule.close_after(p.cls, first, mtime_add(first + span, slack + 1));
+      if (close >= first + span && mtime_diff(close, first + span) <= slack) gate_close.sample(1'b1);
     end
   end
 
