@@ -5,6 +5,7 @@
   `TB_TEST(cover_tx_errors)
   `TB_TEST(cover_tx_ring_full)
   `TB_TEST(cover_rx_bus_error)
+  `TB_TEST(cover_rx_short_buffers)
 
   // Eight of the 24 suite, offset and SecTAG forms with confidentiality, one per SC. The post-run
   // check takes one configuration per SC, so +round picks the eight forms of one run.
@@ -329,4 +330,51 @@
     if (flagged == 0) fail("no frame landed in buffer 0");
     tb_top.sw.csr_read(REG_IRQ_RX_CAUSE, value);
     if (!value[IRQ_RX_BUS_ERROR]) fail($sformatf("IRQ_RX_CAUSE %08h after a write error", value));
+  endtask
+
+  // Buffers of 256 bytes on ring 0: a longer frame is dropped and counted, the buffer is kept
+  task automatic test_cover_rx_short_buffers();
+    localparam int SHORT_BUFFER = 256;
+    logic [31:0] value;
+    int lengths[$];
+    int dropped;
+    set_memory_random(0);
+
+    // Start ring 0 with no buffers, so that the DMA fetches only the short descriptors
+    tb_top.sw.rx_ring_no_buffers[0] = 1;
+    start();
+    tb_top.sw.rx_ring_no_buffers[0] = 0;
+    tb_top.sw.rx_secy_config(VALIDATE_CHECK, 1'b1, 0);
+    for (int i = 0; i < tb_top.sw.RX_BUF_RING_SIZE; i++) begin
+      rx_bufdesc_t d;
+      d = '0;
+      d.buf_addr = 64'(tb_top.sw.rx_buffer_addr(0, i));
+      d.buf_len = SHORT_BUFFER;
+      tb_top.mem.write_word(tb_top.sw.RX_BUFRING_BASE + 40'(16 * i), 16, 512'(d));
+    end
+    tb_top.sw.rx_buf_tail[0] = tb_top.sw.RX_BUF_RING_SIZE - 1;
+    tb_top.sw.csr_write(REG_RXR_BASE + RXR_BUF_TAIL, tb_top.sw.rx_buf_tail[0]);
+
+    // Frames that fit, exactly fill and overrun a buffer, mixed
+    lengths = '{100, SHORT_BUFFER, SHORT_BUFFER + 1, 60, 900, 200, 1500, SHORT_BUFFER, 120, 400, 64};
+    dropped = 0;
+    foreach (lengths[i]) begin
+      if (lengths[i] <= SHORT_BUFFER) begin
+        void'(rx_send_plain(lengths[i], -1, 0, 1, 0));
+      end else begin
+        byte unsigned frame[$];
+        tb_wire_frame w;
+        random_frame(lengths[i], -1, 0, frame);
+        w = new();
+        w.data = frame;
+        void'(tb_top.pcs_rx.send(w));
+        dropped++;
+      end
+    end
+    rx_check_all();
+    tb_top.sw.csr_read(REG_RXR_BASE + RXR_DROPS, value);
+    $display("%s: DROPS %0d, %0d frames longer than a buffer", name, value, dropped);
+    if (int'(value) != dropped) fail($sformatf("DROPS %0d, expected %0d", value, dropped));
+    tb_top.sw.csr_read(REG_IRQ_RX_CAUSE, value);
+    if (!value[IRQ_RX_NO_BUFFER]) fail($sformatf("IRQ_RX_CAUSE %08h after dropped frames", value));
   endtask
