@@ -6,6 +6,7 @@
   `TB_TEST(cover_tx_ring_full)
   `TB_TEST(cover_rx_bus_error)
   `TB_TEST(cover_rx_short_buffers)
+  `TB_TEST(cover_second_wrap)
 
   // Eight of the 24 suite, offset and SecTAG forms with confidentiality, one per SC. The post-run
   // check takes one configuration per SC, so +round picks the eight forms of one run.
@@ -377,4 +378,41 @@
     if (int'(value) != dropped) fail($sformatf("DROPS %0d, expected %0d", value, dropped));
     tb_top.sw.csr_read(REG_IRQ_RX_CAUSE, value);
     if (!value[IRQ_RX_NO_BUFFER]) fail($sformatf("IRQ_RX_CAUSE %08h after dropped frames", value));
+  endtask
+
+  // Frames in both directions whose SFD times cross a second boundary
+  task automatic test_cover_second_wrap();
+    longint unsigned now_ns;
+    longint step;
+    set_memory_random(0);
+    start();
+    tb_top.sw.rx_secy_config(VALIDATE_CHECK, 1'b1, 0);
+
+    // Step to 15 us before the next second
+    now_ns = longint'(clock_model.now(tb_top.cycle) >> 32);
+    step = longint'(NS_PER_SEC - now_ns % NS_PER_SEC) - 15_000;
+    $display("%s: step of %0d ns from %0d ns", name, step, now_ns);
+    tb_top.sw.phc_step(step);
+
+    // About 30 us of traffic each way
+    fork
+      for (int i = 0; i < 90; i++) begin
+        byte unsigned frame[$];
+        tb_tx_post post;
+        random_frame(700 + int'($urandom_range(500)), -1, 0, frame);
+        tb_top.sw.tx_send(i % 8, 1'b0, '0, 0, 1'b0, frame, -1, post);
+      end
+      for (int i = 0; i < 60; i++) void'(rx_send_plain(600 + int'($urandom_range(600)), -1, 0, 1, 0));
+    join
+    rx_check_all();
+    tx_check_all();
+    begin
+      int crossed;
+      crossed = 0;
+      foreach (tb_top.sw.posts[i]) begin
+        if (tb_top.sw.posts[i].done && (tb_top.sw.posts[i].cpl_time >> 32) % NS_PER_SEC < 100_000) crossed++;
+      end
+      $display("%s: %0d transmit frames after the second boundary", name, crossed);
+      if (crossed == 0) fail("no transmit frame left after the second boundary");
+    end
   endtask
