@@ -356,8 +356,8 @@
     tb_top.sw.rx_buf_tail[0] = tb_top.sw.RX_BUF_RING_SIZE - 1;
     tb_top.sw.csr_write(REG_RXR_BASE + RXR_BUF_TAIL, tb_top.sw.rx_buf_tail[0]);
 
-    // Frames that fit, exactly fill and overrun a buffer, mixed
-    lengths = '{100, SHORT_BUFFER, SHORT_BUFFER + 1, 60, 900, 200, 1500, SHORT_BUFFER, 120, 400, 64};
+    // Frames that fit, exactly fill and overrun a buffer, and two long ones in a row
+    lengths = '{100, SHORT_BUFFER, SHORT_BUFFER + 1, 60, 900, 200, 1500, 600, SHORT_BUFFER, 120, 400, 64};
     dropped = 0;
     foreach (lengths[i]) begin
       if (lengths[i] <= SHORT_BUFFER) begin
