@@ -90,9 +90,9 @@ pnr: synth
 	  $(PNR_CMD) $$unit syn $(BUILD)/synth/$$unit $(BUILD)/pnr/$$unit || exit 1; \
 	done
 
-# Verible formatting of every SystemVerilog source; set FORMAT_IN_LINT=yes to make lint
-# fail on a file the formatter would change
-FORMAT_IN_LINT ?= no
+# Verible formatting of every SystemVerilog source; lint fails on a file the formatter
+# would change unless FORMAT_IN_LINT=no
+FORMAT_IN_LINT ?= yes
 
 format:
 	$(PYTHON) dv/format.py --jobs 2

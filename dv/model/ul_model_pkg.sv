@@ -71,8 +71,9 @@ package ul_model_pkg;
   function automatic incr_t incr_of_ppb(longint ppb);
     longint nominal;
     nominal = longint'(INCR_NOMINAL);
-    return INCR_W'(nominal + floor_div(2 * nominal * ppb + longint'(NS_PER_SEC),
-                                       2 * longint'(NS_PER_SEC)));
+    return INCR_W'(nominal + floor_div(
+        2 * nominal * ppb + longint'(NS_PER_SEC), 2 * longint'(NS_PER_SEC)
+    ));
   endfunction
 
   // Byte time for an increment, incr / 8 at 25 Gb/s and incr x 5 / 16 at 10 Gb/s
@@ -111,7 +112,7 @@ package ul_model_pkg;
       longint start;
       mtime_t base;
       longint step;
-      incr_t rate;
+      incr_t  rate;
     } segment_t;
 
     segment_t segments[$];
@@ -129,9 +130,9 @@ package ul_model_pkg;
       segments.delete();
       slews.delete();
       first.start = CLOCK_START_CYCLE;
-      first.base = '0;
-      first.step = longint'(INCR_NOMINAL);
-      first.rate = INCR_NOMINAL;
+      first.base  = '0;
+      first.step  = longint'(INCR_NOMINAL);
+      first.rate  = INCR_NOMINAL;
       segments.push_back(first);
     endfunction
 
@@ -147,8 +148,13 @@ package ul_model_pkg;
       int i;
       if (cycle < CLOCK_START_CYCLE) return '0;
       i = find(cycle);
-      return mtime_add(mtime_add(segments[i].base, (cycle - segments[i].start) * segments[i].step),
-                       slewed(cycle) <<< 32);
+      return mtime_add(
+          mtime_add(
+              segments[i].base, (cycle - segments[i].start) * segments[i].step
+          ),
+          slewed(
+              cycle) <<< 32
+      );
     endfunction
 
     // Nanoseconds that slews have added up to a cycle. A slew of M ns over N
@@ -189,21 +195,21 @@ package ul_model_pkg;
     // New increment (INCR_NS write or ADJ_PPB)
     function void write_incr(longint write_cycle, incr_t incr);
       segment_t s;
-      longint at;
+      longint   at;
       at = apply_cycle(write_cycle);
       // Segment bases leave out the slewed nanoseconds, which now() adds on top
       s.base = mtime_add(now(at - 1), longint'(incr) - (slewed(at - 1) <<< 32));
       cut(at);
       s.start = at;
-      s.step = longint'(incr);
-      s.rate = incr;
+      s.step  = longint'(incr);
+      s.rate  = incr;
       segments.push_back(s);
     endfunction
 
     // Signed step in nanoseconds
     function void write_step(longint write_cycle, longint ns);
       segment_t s;
-      longint at;
+      longint   at;
       at = apply_cycle(write_cycle);
       s = segments[find(at)];
       s.base = mtime_add(now(at), (ns - slewed(at)) <<< 32);
@@ -214,14 +220,14 @@ package ul_model_pkg;
 
     // Signed slew of SLEW_NS over max(SLEW_CYCLES, abs(SLEW_NS)) cycles, replacing a running one
     function void write_slew(longint write_cycle, longint ns, longint cycles);
-      slew_t s;
+      slew_t  s;
       longint magnitude;
-      s.start = apply_cycle(write_cycle);
+      s.start   = apply_cycle(write_cycle);
       magnitude = (ns < 0) ? -ns : ns;
-      s.cycles = (cycles > magnitude) ? cycles : magnitude;
+      s.cycles  = (cycles > magnitude) ? cycles : magnitude;
       if (s.cycles == 0) s.cycles = 1;
       s.amount = ns;
-      s.stop = 64'h7FFF_FFFF_FFFF_FFFF;
+      s.stop   = 64'h7FFF_FFFF_FFFF_FFFF;
       foreach (slews[i]) if (slews[i].stop > s.start) slews[i].stop = s.start;
       slews.push_back(s);
     endfunction
@@ -229,12 +235,12 @@ package ul_model_pkg;
     // Set to a PTP time, which is time now in the apply cycle
     function void write_set(longint write_cycle, ptp_time_t value);
       segment_t s;
-      longint at;
+      longint   at;
       at = apply_cycle(write_cycle);
-      s = segments[find(at)];
+      s  = segments[find(at)];
       cut(at);
       s.start = at;
-      s.base = mtime_add(mtime_of_ptp(value), -(slewed(at) <<< 32));
+      s.base  = mtime_add(mtime_of_ptp(value), -(slewed(at) <<< 32));
       segments.push_back(s);
     endfunction
 
@@ -275,7 +281,7 @@ package ul_model_pkg;
                                              longint phase0, output longint next_cycle,
                                              output int next_lane);
     next_cycle = cycle;
-    next_lane = (lane == 3) ? 7 : 3;
+    next_lane  = (lane == 3) ? 7 : 3;
     if (step > 0 && lane == 7) begin
       next_cycle = cycle + 1;
       while (!word_valid(next_cycle, rate10, phase0)) next_cycle++;
@@ -298,15 +304,14 @@ package ul_model_pkg;
   // half-open interval between the midpoints ceil((s1 + s2) / 2) to its
   // neighbours. At 25 Gb/s the boundary inside a word is T + 5b.
   function automatic void launch_position(ul_clock_model clock, mtime_t launch, bit rate10,
-                                          longint phase0, output longint cycle,
-                                          output int lane);
+                                          longint phase0, output longint cycle, output int lane);
     longint base;
     longint pos_cycle[$];
     int pos_lane[$];
     mtime_t pos_time[$];
-    base = clock.cycle_before(launch);
+    base  = clock.cycle_before(launch);
     cycle = base;
-    lane = 3;
+    lane  = 3;
     for (longint c = base - 12; c <= base + 12; c++) begin
       if (word_valid(c, rate10, phase0)) begin
         pos_cycle.push_back(c);
@@ -320,21 +325,20 @@ package ul_model_pkg;
     for (int i = 1; i < pos_time.size() - 1; i++) begin
       mtime_t low;
       mtime_t high;
-      low = (pos_time[i-1] + pos_time[i] + 1) >> 1;
+      low  = (pos_time[i-1] + pos_time[i] + 1) >> 1;
       high = (pos_time[i] + pos_time[i+1] + 1) >> 1;
       // Keep the last match. A backward step shorter than the search repeats the launch time
       // within it, and the scheduler judges the frame against the time after the step.
       if (launch >= low && launch < high) begin
         cycle = pos_cycle[i];
-        lane = pos_lane[i];
+        lane  = pos_lane[i];
       end
     end
   endfunction
 
   // Launch times a position owns, [low, high), in the same way as launch_position
-  function automatic void position_bounds(ul_clock_model clock, longint cycle, int lane,
-                                          bit rate10, longint phase0, output mtime_t low,
-                                          output mtime_t high);
+  function automatic void position_bounds(ul_clock_model clock, longint cycle, int lane, bit rate10,
+                                          longint phase0, output mtime_t low, output mtime_t high);
     longint other_cycle;
     int other_lane;
     mtime_t sfd;
@@ -380,8 +384,8 @@ package ul_model_pkg;
       if (l.change < commit_time) begin
         mtime_t period;
         longint unsigned cycles;
-        period = {l.cycle_ns, 32'h0};
-        cycles = (commit_time - l.base + period - 1) / period;
+        period   = {l.cycle_ns, 32'h0};
+        cycles   = (commit_time - l.base + period - 1) / period;
         l.change = l.base + 96'(cycles) * period;
       end
       while (lists.size() > 0 && lists[$].change >= l.change) void'(lists.pop_back());
@@ -423,13 +427,13 @@ package ul_model_pkg;
         end
       end
       entry_end = cycle_start + period;
-      return l.gates[l.length - 1];
+      return l.gates[l.length-1];
     endfunction
 
     // Gate of a class open at a time
     function bit open_at(int cls, mtime_t t);
       mtime_t entry_end;
-      return gates_at(t, entry_end)[cls];
+      return gates_at(t, entry_end) [cls];
     endfunction
 
     // Time the open window of a class that holds t closes, t itself when closed
@@ -532,9 +536,9 @@ package ul_model_pkg;
     // PN for a transmit frame of an SC released now, 0 when NO_SA
     function bit tx_allocate(int sc, output int an, output logic [63:0] pn);
       int slot;
-      an = int'(tx_sc[sc].encoding_an);
+      an   = int'(tx_sc[sc].encoding_an);
       slot = 4 * sc + an;
-      pn = '0;
+      pn   = '0;
       if (!tx_in_use[slot] || tx_exhausted[slot] || !tx_installed[slot]) return 0;
       pn = tx_next_pn[slot];
       if (pn == last_pn(tx_suite[slot])) tx_exhausted[slot] = 1;

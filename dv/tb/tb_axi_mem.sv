@@ -3,39 +3,39 @@
 module tb_axi_mem
   import ul_pkg::*;
 (
-  input  logic                  clk,
-  input  logic                  rst_n,
-  input  longint                cycle,
+    input logic   clk,
+    input logic   rst_n,
+    input longint cycle,
 
-  input  logic [AXI_ID_W-1:0]   awid,
-  input  logic [AXI_ADDR_W-1:0] awaddr,
-  input  logic [AXI_LEN_W-1:0]  awlen,
-  input  logic [2:0]            awsize,
-  input  logic [1:0]            awburst,
-  input  logic                  awvalid,
-  output logic                  awready,
-  input  logic [AXI_DATA_W-1:0] wdata,
-  input  logic [AXI_STRB_W-1:0] wstrb,
-  input  logic                  wlast,
-  input  logic                  wvalid,
-  output logic                  wready,
-  output logic [AXI_ID_W-1:0]   bid,
-  output logic [1:0]            bresp,
-  output logic                  bvalid,
-  input  logic                  bready,
-  input  logic [AXI_ID_W-1:0]   arid,
-  input  logic [AXI_ADDR_W-1:0] araddr,
-  input  logic [AXI_LEN_W-1:0]  arlen,
-  input  logic [2:0]            arsize,
-  input  logic [1:0]            arburst,
-  input  logic                  arvalid,
-  output logic                  arready,
-  output logic [AXI_ID_W-1:0]   rid,
-  output logic [AXI_DATA_W-1:0] rdata,
-  output logic [1:0]            rresp,
-  output logic                  rlast,
-  output logic                  rvalid,
-  input  logic                  rready
+    input  logic [  AXI_ID_W-1:0] awid,
+    input  logic [AXI_ADDR_W-1:0] awaddr,
+    input  logic [ AXI_LEN_W-1:0] awlen,
+    input  logic [           2:0] awsize,
+    input  logic [           1:0] awburst,
+    input  logic                  awvalid,
+    output logic                  awready,
+    input  logic [AXI_DATA_W-1:0] wdata,
+    input  logic [AXI_STRB_W-1:0] wstrb,
+    input  logic                  wlast,
+    input  logic                  wvalid,
+    output logic                  wready,
+    output logic [  AXI_ID_W-1:0] bid,
+    output logic [           1:0] bresp,
+    output logic                  bvalid,
+    input  logic                  bready,
+    input  logic [  AXI_ID_W-1:0] arid,
+    input  logic [AXI_ADDR_W-1:0] araddr,
+    input  logic [ AXI_LEN_W-1:0] arlen,
+    input  logic [           2:0] arsize,
+    input  logic [           1:0] arburst,
+    input  logic                  arvalid,
+    output logic                  arready,
+    output logic [  AXI_ID_W-1:0] rid,
+    output logic [AXI_DATA_W-1:0] rdata,
+    output logic [           1:0] rresp,
+    output logic                  rlast,
+    output logic                  rvalid,
+    input  logic                  rready
 );
 
   typedef struct {
@@ -195,7 +195,7 @@ module tb_axi_mem
     if (!rst_n) begin
       aw_waiting = 0;
       ar_waiting = 0;
-      w_waiting = 0;
+      w_waiting  = 0;
     end else begin
       if (aw_waiting && (awvalid !== 1'b1 || {awid, awaddr, awlen} !== aw_hold)) begin
         $error("axi mem: AW changed or dropped before its handshake, cycle %0d", cycle);
@@ -224,7 +224,7 @@ module tb_axi_mem
     if (!rst_n) begin
       awready <= 1'b0;
       arready <= 1'b0;
-      wready <= 1'b0;
+      wready  <= 1'b0;
       reads.delete();
       writes.delete();
       wbeats.delete();
@@ -348,7 +348,7 @@ module tb_axi_mem
             if (!older && reads[i].ready_cycle <= cycle) candidates.push_back(i);
           end
           if (candidates.size() != 0) begin
-            current_read = candidates[$urandom_range(candidates.size() - 1)];
+            current_read = candidates[$urandom_range(candidates.size()-1)];
           end
         end
         if (current_read >= 0 && !chance(stall_r)) begin
@@ -361,12 +361,12 @@ module tb_axi_mem
           end else begin
             logic [AXI_ADDR_W-1:0] addr;
             r_hold = 0;
-            addr = b.addr + AXI_ADDR_W'(16 * b.done);
+            addr   = b.addr + AXI_ADDR_W'(16 * b.done);
             rvalid <= 1'b1;
             rid <= b.id;
             rresp <= b.resp;
             rlast <= is_last;
-            rdata <= lines.exists(longint'(addr >> 4)) ? lines[longint'(addr >> 4)] : '0;
+            rdata <= lines.exists(longint'(addr >> 4)) ? lines[longint'(addr>>4)] : '0;
             read_bytes_total += 16;
           end
         end

@@ -3,26 +3,26 @@
 module tb_axil_mgr
   import ul_pkg::*;
 (
-  input  logic                  clk,
-  input  logic                  rst_n,
-  input  longint                cycle,
-  output logic [CSR_ADDR_W-1:0] awaddr,
-  output logic                  awvalid,
-  input  logic                  awready,
-  output logic [CSR_DATA_W-1:0] wdata,
-  output logic [3:0]            wstrb,
-  output logic                  wvalid,
-  input  logic                  wready,
-  input  logic [1:0]            bresp,
-  input  logic                  bvalid,
-  output logic                  bready,
-  output logic [CSR_ADDR_W-1:0] araddr,
-  output logic                  arvalid,
-  input  logic                  arready,
-  input  logic [CSR_DATA_W-1:0] rdata,
-  input  logic [1:0]            rresp,
-  input  logic                  rvalid,
-  output logic                  rready
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  longint                  cycle,
+    output logic   [CSR_ADDR_W-1:0] awaddr,
+    output logic                    awvalid,
+    input  logic                    awready,
+    output logic   [CSR_DATA_W-1:0] wdata,
+    output logic   [           3:0] wstrb,
+    output logic                    wvalid,
+    input  logic                    wready,
+    input  logic   [           1:0] bresp,
+    input  logic                    bvalid,
+    output logic                    bready,
+    output logic   [CSR_ADDR_W-1:0] araddr,
+    output logic                    arvalid,
+    input  logic                    arready,
+    input  logic   [CSR_DATA_W-1:0] rdata,
+    input  logic   [           1:0] rresp,
+    input  logic                    rvalid,
+    output logic                    rready
 );
 
   // Cycles an access may take before it is reported as hung
@@ -38,14 +38,14 @@ module tb_axil_mgr
 
   initial begin
     awvalid = 1'b0;
-    wvalid = 1'b0;
+    wvalid  = 1'b0;
     arvalid = 1'b0;
-    bready = 1'b0;
-    rready = 1'b0;
-    awaddr = '0;
-    wdata = '0;
-    wstrb = '0;
-    araddr = '0;
+    bready  = 1'b0;
+    rready  = 1'b0;
+    awaddr  = '0;
+    wdata   = '0;
+    wstrb   = '0;
+    araddr  = '0;
   end
 
   // No ready while the block is in reset, from the second reset edge on so that flops have been reset
@@ -137,15 +137,15 @@ module tb_axil_mgr
     lock();
     @(posedge clk);
     if (aborting) return;
-    awaddr <= addr;
+    awaddr  <= addr;
     awvalid <= 1'b1;
-    wdata <= data;
-    wstrb <= strb;
-    wvalid <= 1'b1;
-    bready <= 1'b1;
+    wdata   <= data;
+    wstrb   <= strb;
+    wvalid  <= 1'b1;
+    bready  <= 1'b1;
     aw_done = 0;
-    w_done = 0;
-    waited = 0;
+    w_done  = 0;
+    waited  = 0;
     while (!(aw_done && w_done)) begin
       @(posedge clk);
       if (aborting) return;
@@ -162,8 +162,8 @@ module tb_axil_mgr
         $error("axil: write of %04h got no address or data handshake", addr);
         errors++;
         awvalid <= 1'b0;
-        wvalid <= 1'b0;
-        bready <= 1'b0;
+        wvalid  <= 1'b0;
+        bready  <= 1'b0;
         resp = 2'bxx;
         busy = 0;
         return;
@@ -195,9 +195,9 @@ module tb_axil_mgr
     lock();
     @(posedge clk);
     if (aborting) return;
-    araddr <= addr;
+    araddr  <= addr;
     arvalid <= 1'b1;
-    rready <= 1'b1;
+    rready  <= 1'b1;
     waited = 0;
     do begin
       @(posedge clk);
@@ -206,7 +206,7 @@ module tb_axil_mgr
         $error("axil: read of %04h got no address handshake", addr);
         errors++;
         arvalid <= 1'b0;
-        rready <= 1'b0;
+        rready  <= 1'b0;
         data = 'x;
         resp = 2'bxx;
         busy = 0;
@@ -246,10 +246,10 @@ module tb_axil_mgr
     requests.delete();
     finished = issued;
     awvalid <= 1'b0;
-    wvalid <= 1'b0;
+    wvalid  <= 1'b0;
     arvalid <= 1'b0;
-    bready <= 1'b0;
-    rready <= 1'b0;
+    bready  <= 1'b0;
+    rready  <= 1'b0;
     busy = 0;
   endtask
 
@@ -259,8 +259,8 @@ module tb_axil_mgr
     int waited;
     lock();
     arvalid <= 1'b1;
-    araddr <= addr;
-    rready <= 1'b1;
+    araddr  <= addr;
+    rready  <= 1'b1;
     waited = 0;
     do begin
       @(posedge clk);

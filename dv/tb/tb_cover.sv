@@ -5,7 +5,7 @@ module tb_cover
   import ul_model_pkg::*;
   import tb_pkg::*;
 (
-  input logic clk
+    input logic clk
 );
 
   // Slack beyond the previous frame's wire bytes that still counts as back to back
@@ -28,25 +28,19 @@ module tb_cover
       bins xpn_256 = {SUITE_XPN_256};
     }
     cp_offset: coverpoint offset {
-      bins off_0 = {OFFSET_0};
-      bins off_30 = {OFFSET_30};
-      bins off_50 = {OFFSET_50};
+      bins off_0 = {OFFSET_0}; bins off_30 = {OFFSET_30}; bins off_50 = {OFFSET_50};
     }
-    cp_sci: coverpoint include_sci {
-      bins with_sci = {1'b1};
-      bins no_sci = {1'b0};
-    }
-    cp_rate: coverpoint rate_10g {
-      bins rate_25g = {1'b0};
-      bins rate_10g = {1'b1};
-    }
+    cp_sci: coverpoint include_sci {bins with_sci = {1'b1}; bins no_sci = {1'b0};}
+    cp_rate: coverpoint rate_10g {bins rate_25g = {1'b0}; bins rate_10g = {1'b1};}
     x_tx_mode: cross cp_suite, cp_offset, cp_sci, cp_rate;
   endgroup
 
   // LATE and GATE only exist for launch-time frames, so a plain cross would hold bins that no
   // frame can reach
   covergroup cg_tx_status with function sample (tx_status_e status, bit launch);
-    cp_status_launch: coverpoint {status, launch} {
+    cp_status_launch: coverpoint {
+      status, launch
+    } {
       bins ok_plain = {{TX_ST_OK, 1'b0}};
       bins ok_launch = {{TX_ST_OK, 1'b1}};
       bins late_launch = {{TX_ST_LATE, 1'b1}};
@@ -67,7 +61,7 @@ module tb_cover
   cg_tx_mode   tx_mode = new();
   cg_tx_status tx_status = new();
 
-  tb_tx_post   open_posts[$];
+  tb_tx_post   open_posts                    [$];
   tb_tx_post   last_on_wire;
   int          posts_seen = 0;
   int          completions_seen = 0;
@@ -80,8 +74,8 @@ module tb_cover
     longint limit;
     bytes = wire_bytes(first.frame.size(), first.macsec,
                        first.macsec && secy_model.tx_sc[first.sc].include_sci);
-    limit = longint'(bytes + BACK_TO_BACK_SLACK)
-          * longint'(byte_time(clock_model.incr_at(tb_top.cycle), rate10));
+    limit = longint'(bytes + BACK_TO_BACK_SLACK) *
+        longint'(byte_time(clock_model.incr_at(tb_top.cycle), rate10));
     return mtime_diff(second.cpl_time, first.cpl_time) <= limit;
   endfunction
 
@@ -98,7 +92,7 @@ module tb_cover
     open_posts = waiting;
     done.sort() with (item.cpl_serial);
     an_switch = 0;
-    short_50 = 0;
+    short_50  = 0;
 
     foreach (done[i]) begin
       tb_tx_post p;
@@ -117,7 +111,9 @@ module tb_cover
 
       // Encoding AN changed between back-to-back frames of one SC
       if (last_on_wire != null && p.macsec && last_on_wire.macsec && p.sc == last_on_wire.sc
-          && p.an != last_on_wire.an && back_to_back(last_on_wire, p)) begin
+          && p.an != last_on_wire.an && back_to_back(
+              last_on_wire, p
+          )) begin
         an_switch = 1;
       end
       last_on_wire = p;
@@ -167,9 +163,9 @@ module tb_cover
     return count;
   endfunction
 
-  int          changes_seen = 0;
-  logic        swap_launch_pending = 1'b0;
-  logic        extension_taken = 1'b0;
+  int   changes_seen = 0;
+  logic swap_launch_pending = 1'b0;
+  logic extension_taken = 1'b0;
 
   // Every change of the gate-list model that time ahead has passed
   always @(posedge clk) begin
@@ -227,23 +223,24 @@ module tb_cover
   endfunction
 
   always @(posedge clk) begin
-    step_launch_pending <= 1'b0;
+    step_launch_pending   <= 1'b0;
     tx_soft_reset_traffic <= 1'b0;
     rx_soft_reset_traffic <= 1'b0;
     if (tb_top.rst_n) begin
       if (tb_top.s_axil_awvalid && tb_top.s_axil_awready) begin
         write_addr = tb_top.s_axil_awaddr;
-        addr_seen = 1;
+        addr_seen  = 1;
       end
       if (tb_top.s_axil_wvalid && tb_top.s_axil_wready) begin
         write_data = tb_top.s_axil_wdata;
-        data_seen = 1;
+        data_seen  = 1;
       end
 
       // Judge a write once both halves are in
       if (addr_seen && data_seen) begin
-        if (write_addr == REG_PHC_STEP_NS
-            && launch_pending(clock_model.now(tb_top.cycle)) > 0) begin
+        if (write_addr == REG_PHC_STEP_NS && launch_pending(
+                clock_model.now(tb_top.cycle)
+            ) > 0) begin
           step_launch_pending <= 1'b1;
         end
         if (write_addr == REG_CTRL && write_data[CTRL_TX_SOFT_RESET] && tx_traffic()) begin
@@ -321,8 +318,7 @@ module tb_cover
   cov_irq_sys_gcl_cancel :
   cover property (@(posedge clk) disable iff (!tb_top.rst_n) tb_top.dut.cfg.ev_gcl_cancel);
   cov_irq_sys_gcl_error :
-  cover property (@(posedge clk) disable iff (!tb_top.rst_n)
-    tb_top.dut.cfg.ev_gcl_error || tb_top.dut.u_csr.gcl_refused);
+  cover property (@(posedge clk) disable iff (!tb_top.rst_n) tb_top.dut.u_csr.gcl_refused);
   cov_irq_sys_key_refused :
   cover property (@(posedge clk) disable iff (!tb_top.rst_n) tb_top.dut.u_csr.key_refused);
   cov_irq_sys_capture_0 :
@@ -336,9 +332,7 @@ module tb_cover
   // Gate closing at the end of a frame's gap
   // ---------------------------------------------------------------------
   covergroup cg_gate_close with function sample (bit at_gap_end);
-    cp_gap_end: coverpoint at_gap_end {
-      bins at_close = {1'b1};
-    }
+    cp_gap_end: coverpoint at_gap_end {bins at_close = {1'b1};}
   endgroup
 
   cg_gate_close gate_close = new();
@@ -364,13 +358,19 @@ module tb_cover
       key = $sformatf("%h", p.cpl_time);
       if (!by_time.exists(key)) continue;
       w = by_time[key];
-      first = clock_model.now(w.start_cycle)
-            + 96'(w.start_lane) * 96'(byte_time(clock_model.incr_at(w.start_cycle), rate10));
-      span = 96'(wire_units(wire_bytes(p.frame.size(), p.macsec,
-                                       p.macsec && secy_model.tx_sc[p.sc].include_sci), rate10));
-      slack = longint'(GATE_END_SLACK) * longint'(byte_time(clock_model.incr_at(w.end_cycle), rate10));
+      first = clock_model.now(w.start_cycle) +
+          96'(w.start_lane) * 96'(byte_time(clock_model.incr_at(w.start_cycle), rate10));
+      span = 96'(wire_units(
+          wire_bytes(
+              p.frame.size(), p.macsec, p.macsec && secy_model.tx_sc[p.sc].include_sci
+          ),
+          rate10
+      ));
+      slack = longint'(GATE_END_SLACK) *
+          longint'(byte_time(clock_model.incr_at(w.end_cycle), rate10));
       close = schedule.close_after(p.cls, first, mtime_add(first + span, slack + 1));
-      if (close >= first + span && mtime_diff(close, first + span) <= slack) gate_close.sample(1'b1);
+      if (close >= first + span && mtime_diff(close, first + span) <= slack)
+        gate_close.sample(1'b1);
     end
   end
 

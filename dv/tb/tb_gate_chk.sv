@@ -61,12 +61,64 @@ module tb_gate_chk
   else
     $error(
         "tb_gate_chk: unknown control output: awvalid %b wstrb %b wlast %b wvalid %b bready %b arvalid %b rready %b, axil awready %b wready %b bvalid %b arready %b rvalid %b, txc %b tx_valid %b, pps %b periodic %b, irq tx %b rx %b sys %b",
-        $sampled(m_axi_awvalid), $sampled(m_axi_wstrb), $sampled(m_axi_wlast),
-        $sampled(m_axi_wvalid), $sampled(m_axi_bready), $sampled(m_axi_arvalid),
-        $sampled(m_axi_rready), $sampled(s_axil_awready), $sampled(s_axil_wready),
-        $sampled(s_axil_bvalid), $sampled(s_axil_arready), $sampled(s_axil_rvalid),
-        $sampled(xgmii_txc), $sampled(xgmii_tx_valid), $sampled(pps_out), $sampled(periodic_out),
-        $sampled(irq_tx), $sampled(irq_rx), $sampled(irq_sys));
+        $sampled(
+            m_axi_awvalid
+        ),
+        $sampled(
+            m_axi_wstrb
+        ),
+        $sampled(
+            m_axi_wlast
+        ),
+        $sampled(
+            m_axi_wvalid
+        ),
+        $sampled(
+            m_axi_bready
+        ),
+        $sampled(
+            m_axi_arvalid
+        ),
+        $sampled(
+            m_axi_rready
+        ),
+        $sampled(
+            s_axil_awready
+        ),
+        $sampled(
+            s_axil_wready
+        ),
+        $sampled(
+            s_axil_bvalid
+        ),
+        $sampled(
+            s_axil_arready
+        ),
+        $sampled(
+            s_axil_rvalid
+        ),
+        $sampled(
+            xgmii_txc
+        ),
+        $sampled(
+            xgmii_tx_valid
+        ),
+        $sampled(
+            pps_out
+        ),
+        $sampled(
+            periodic_out
+        ),
+        $sampled(
+            irq_tx
+        ),
+        $sampled(
+            irq_rx
+        ),
+        $sampled(
+            irq_sys
+        )
+    );
 
   // Report the outputs entering and leaving reset, and count the checked cycles
   always @(posedge clk) begin

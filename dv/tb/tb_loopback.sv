@@ -31,21 +31,21 @@ module tb_loopback;
   end
 
   tb_pcs_rx_drv driver (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .cycle   (cycle),
-    .rxd     (xgmii_d),
-    .rxc     (xgmii_c),
-    .rx_valid(xgmii_valid)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cycle   (cycle),
+      .rxd     (xgmii_d),
+      .rxc     (xgmii_c),
+      .rx_valid(xgmii_valid)
   );
 
   tb_pcs_tx_mon monitor (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .cycle   (cycle),
-    .txd     (xgmii_d),
-    .txc     (xgmii_c),
-    .tx_valid(xgmii_valid)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cycle   (cycle),
+      .txd     (xgmii_d),
+      .txc     (xgmii_c),
+      .tx_valid(xgmii_valid)
   );
 
   // Send frames at one rate and compare what the monitor decodes
@@ -83,7 +83,7 @@ module tb_loopback;
       tb_wire_frame got;
       byte unsigned data[$];
       if (i >= sent.size()) break;
-      got = monitor.frames[i];
+      got  = monitor.frames[i];
       data = got.data;
       repeat (4) void'(data.pop_back());
       if (data != sent[i].data || !got.fcs_ok) begin
@@ -108,8 +108,8 @@ module tb_loopback;
         longint gap;
         tb_wire_frame previous;
         previous = monitor.frames[i-1];
-        gap = words_between(previous.end_cycle, got.start_cycle, rate_10g) * 8
-            + got.start_lane - previous.end_lane;
+        gap = words_between(previous.end_cycle, got.start_cycle, rate_10g) * 8 + got.start_lane -
+            previous.end_lane;
         if (gap < 9) begin
           $error("loopback: gap of %0d bytes before frame %0d", gap, i);
           errors++;
@@ -117,8 +117,8 @@ module tb_loopback;
         gaps_checked++;
       end
     end
-    $display("loopback: %s, %0d frames compared, %0d gaps checked", rate_10g ? "10 Gb/s" : "25 Gb/s",
-             monitor.frames.size(), gaps_checked);
+    $display("loopback: %s, %0d frames compared, %0d gaps checked",
+             rate_10g ? "10 Gb/s" : "25 Gb/s", monitor.frames.size(), gaps_checked);
   endtask
 
   // Valid words from one cycle to another

@@ -5,12 +5,12 @@ module tb_pcs_rx_drv
   import ul_model_pkg::*;
   import tb_pkg::*;
 (
-  input  logic        clk,
-  input  logic        rst_n,
-  input  longint      cycle,
-  output logic [63:0] rxd,
-  output logic [7:0]  rxc,
-  output logic        rx_valid
+    input  logic          clk,
+    input  logic          rst_n,
+    input  longint        cycle,
+    output logic   [63:0] rxd,
+    output logic   [ 7:0] rxc,
+    output logic          rx_valid
 );
 
   localparam byte unsigned CH_IDLE = 8'h07;
@@ -94,7 +94,7 @@ module tb_pcs_rx_drv
     logic [31:0] fcs;
     align(f);
     bytes = f.data;
-    fcs = crc32(bytes, bytes.size());
+    fcs   = crc32(bytes, bytes.size());
     if (f.inject_bad_fcs) fcs ^= 32'h0000_0100;
     bytes.push_back(fcs[7:0]);
     bytes.push_back(fcs[15:8]);
@@ -131,14 +131,14 @@ module tb_pcs_rx_drv
       stream.delete();
       pending.delete();
       deficit = 0;
-      phase = 0;
+      phase   = 0;
     end else begin
       valid = !rate10 || phase == 0 || phase == 2;
       phase = (phase == 4) ? 0 : phase + 1;
       rx_valid <= valid;
       if (valid) begin
         logic [63:0] data;
-        logic [7:0] control;
+        logic [ 7:0] control;
         while (stream.size() < 16 && pending.size() != 0 && !idle_only) encode(pending.pop_front());
         for (int lane = 0; lane < 8; lane++) begin
           lane_t l;
@@ -147,9 +147,9 @@ module tb_pcs_rx_drv
             l.ch = CH_IDLE;
             l.ctl = 1;
             l.sfd_of = -1;
-                end
+          end
           data[8*lane+:8] = l.ch;
-          control[lane] = l.ctl;
+          control[lane]   = l.ctl;
           if (l.sfd_of >= 0) begin
             tb_wire_frame f;
             f = find_sent(l.sfd_of);

@@ -5,12 +5,12 @@ module tb_pcs_tx_mon
   import ul_model_pkg::*;
   import tb_pkg::*;
 (
-  input logic        clk,
-  input logic        rst_n,
-  input longint      cycle,
-  input logic [63:0] txd,
-  input logic [7:0]  txc,
-  input logic        tx_valid
+    input logic          clk,
+    input logic          rst_n,
+    input longint        cycle,
+    input logic   [63:0] txd,
+    input logic   [ 7:0] txc,
+    input logic          tx_valid
 );
 
   localparam byte unsigned CH_IDLE = 8'h07;
@@ -149,7 +149,7 @@ module tb_pcs_tx_mon
       for (int lane = 0; lane < 8; lane++) begin
         logic [7:0] ch;
         logic ctl;
-        ch = txd[8*lane+:8];
+        ch  = txd[8*lane+:8];
         ctl = txc[lane];
         case (state)
           MON_IDLE: begin
@@ -193,7 +193,7 @@ module tb_pcs_tx_mon
             if (!ctl) current.data.push_back(ch);
             else if (ch == CH_TERM) begin
               current.end_cycle = cycle;
-              current.end_lane = lane;
+              current.end_lane  = lane;
               close_frame();
               state = MON_IDLE;
               // The rest of the word must be idle

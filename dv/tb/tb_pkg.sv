@@ -141,20 +141,20 @@ package tb_pkg;
     int unsigned sum;
     if (data.size() < start + 20) return;
     total = data.size() - start;
-    data[start + 2] = 8'(total >> 8);
-    data[start + 3] = 8'(total);
-    data[start + 6] = 8'h00;
-    data[start + 7] = 8'h00;
-    data[start + 8] = 8'd64;
-    data[start + 9] = 8'd253;
-    data[start + 10] = 8'h00;
-    data[start + 11] = 8'h00;
+    data[start+2] = 8'(total >> 8);
+    data[start+3] = 8'(total);
+    data[start+6] = 8'h00;
+    data[start+7] = 8'h00;
+    data[start+8] = 8'd64;
+    data[start+9] = 8'd253;
+    data[start+10] = 8'h00;
+    data[start+11] = 8'h00;
     sum = 0;
-    for (int i = 0; i < 20; i += 2) sum += {data[start + i], data[start + i + 1]};
+    for (int i = 0; i < 20; i += 2) sum += {data[start+i], data[start+i+1]};
     while (sum > 16'hFFFF) sum = (sum & 16'hFFFF) + (sum >> 16);
     sum = ~sum & 16'hFFFF;
-    data[start + 10] = 8'(sum >> 8);
-    data[start + 11] = 8'(sum);
+    data[start+10] = 8'(sum >> 8);
+    data[start+11] = 8'(sum);
   endfunction
 
   // Default output folder, inside the build folder that make was given

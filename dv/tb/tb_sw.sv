@@ -5,7 +5,7 @@ module tb_sw
   import ul_model_pkg::*;
   import tb_pkg::*;
 (
-  input logic clk
+    input logic clk
 );
 
   // Host memory layout
@@ -107,8 +107,8 @@ module tb_sw
     csr_write(REG_CTRL, 32'(rate_10g) << CTRL_RATE_10G);
     setup_txc();
     for (int r = 0; r < RX_RINGS; r++) setup_rx_ring(r, !rx_ring_no_buffers[r]);
-    csr_write(REG_CTRL, (32'(rate_10g) << CTRL_RATE_10G) | (1 << CTRL_TX_ENABLE)
-              | (1 << CTRL_RX_ENABLE));
+    csr_write(REG_CTRL,
+              (32'(rate_10g) << CTRL_RATE_10G) | (1 << CTRL_TX_ENABLE) | (1 << CTRL_RX_ENABLE));
   endtask
 
   // Transmit ring of a class
@@ -119,11 +119,23 @@ module tb_sw
     ring = TX_RING_BASE + TX_RING_STRIDE * 40'(cls);
     tx_tail[cls] = 0;
     tx_head[cls] = 0;
-    csr_write_list('{base + TXR_CTRL, base + TXR_ADDR_L, base + TXR_ADDR_H, base + TXR_SIZE,
-                     base + TXR_CTRL},
-                   '{0, ring[31:0], 32'(ring[39:32]), TX_RING_SIZE,
-                     (1 << TXR_CTRL_ENABLE) | (32'(launch) << TXR_CTRL_LAUNCH)
-                     | (32'(qbv) << TXR_CTRL_QBV) | (32'(cbs) << TXR_CTRL_CBS)});
+    csr_write_list(
+        '{base + TXR_CTRL, base + TXR_ADDR_L, base + TXR_ADDR_H, base + TXR_SIZE, base + TXR_CTRL},
+        '{
+            0,
+            ring[31:0],
+            32'(ring[39:32]),
+            TX_RING_SIZE,
+            (
+            1 << TXR_CTRL_ENABLE
+            ) | (
+            32'(launch) << TXR_CTRL_LAUNCH
+            ) | (
+            32'(qbv) << TXR_CTRL_QBV
+            ) | (
+            32'(cbs) << TXR_CTRL_CBS
+            )
+        });
   endtask
 
   task automatic setup_txc();
@@ -150,13 +162,31 @@ module tb_sw
     rx_cpl_head[r] = 0;
     rx_last_buf[r] = 0;
     rx_buf_tail[r] = post_buffers ? RX_BUF_RING_SIZE - 1 : 0;
-    csr_write_list('{base + RXR_CTRL, base + RXR_BUF_ADDR_L, base + RXR_BUF_ADDR_H,
-                     base + RXR_BUF_SIZE, base + RXR_CPL_ADDR_L, base + RXR_CPL_ADDR_H,
-                     base + RXR_CPL_SIZE, base + RXR_CPL_HEAD, base + RXR_CTRL,
-                     base + RXR_BUF_TAIL},
-                   '{0, bufring[31:0], 32'(bufring[39:32]), RX_BUF_RING_SIZE, cplring[31:0],
-                     32'(cplring[39:32]), RX_CPL_RING_SIZE, 0, 1 << RXR_CTRL_ENABLE,
-                     rx_buf_tail[r]});
+    csr_write_list(
+        '{
+            base + RXR_CTRL,
+            base + RXR_BUF_ADDR_L,
+            base + RXR_BUF_ADDR_H,
+            base + RXR_BUF_SIZE,
+            base + RXR_CPL_ADDR_L,
+            base + RXR_CPL_ADDR_H,
+            base + RXR_CPL_SIZE,
+            base + RXR_CPL_HEAD,
+            base + RXR_CTRL,
+            base + RXR_BUF_TAIL
+        },
+        '{
+            0,
+            bufring[31:0],
+            32'(bufring[39:32]),
+            RX_BUF_RING_SIZE,
+            cplring[31:0],
+            32'(cplring[39:32]),
+            RX_CPL_RING_SIZE,
+            0,
+            1 << RXR_CTRL_ENABLE,
+            rx_buf_tail[r]
+        });
   endtask
 
   function automatic logic [39:0] rx_buffer_addr(int r, int index);
@@ -189,15 +219,24 @@ module tb_sw
       addrs.push_back(REG_KEY_SALT + 16'(4 * i));
       values.push_back(salt[32*i+:32]);
     end
-    addrs = {addrs, REG_KEY_INIT_PN_L, REG_KEY_INIT_PN_H, REG_KEY_INSTALL};
+    addrs  = {addrs, REG_KEY_INIT_PN_L, REG_KEY_INIT_PN_H, REG_KEY_INSTALL};
     values = {values, init_pn[31:0], init_pn[63:32], 32'(slot) | (32'(suite) << 8)};
     csr_write_list(addrs, values, expect_refused ? AXI_RESP_SLVERR : AXI_RESP_OKAY);
     if (expect_refused) return;
     csr_poll(REG_KEY_STATUS, 32'h3, 32'h2);
     csr_write(REG_KEY_STATUS, 32'h2);
     secy_model.install(slot, suite, init_pn);
-    key_lines.push_back($sformatf("key %s %0d %0d %0d %0d %064h %08h %024h", rx ? "rx" : "tx", sc,
-                                  an, int'(suite), slot, key, ssci, salt));
+    key_lines.push_back($sformatf(
+                        "key %s %0d %0d %0d %0d %064h %08h %024h",
+                        rx ? "rx" : "tx",
+                        sc,
+                        an,
+                        int'(suite),
+                        slot,
+                        key,
+                        ssci,
+                        salt
+                        ));
   endtask
 
   task automatic tx_sc_config(int sc, int encoding_an, bit include_sci, bit confidentiality,
@@ -206,8 +245,21 @@ module tb_sw
     tx_sc_t s;
     base = REG_TX_SC_TABLE + 16'(TX_SC_STRIDE * sc);
     csr_write_list('{base, base + 4, base + 8},
-                   '{32'(enable) | (32'(encoding_an) << 1) | (32'(include_sci) << 3)
-                     | (32'(confidentiality) << 6) | (32'(offset) << 8), sci[31:0], sci[63:32]});
+                   '{
+                       32'(
+                       enable
+                       ) | (
+                       32'(encoding_an) << 1
+                       ) | (
+                       32'(include_sci) << 3
+                       ) | (
+                       32'(confidentiality) << 6
+                       ) | (
+                       32'(offset) << 8
+                       ),
+                       sci[31:0],
+                       sci[63:32]
+                   });
     s = '0;
     s.enable = enable;
     s.encoding_an = AN_W'(encoding_an);
@@ -216,13 +268,19 @@ module tb_sw
     s.offset = offset;
     s.sci = sci;
     secy_model.tx_sc[sc] = s;
-    key_lines.push_back($sformatf("txsc %0d %0d %0d %0d %0d %016h", sc, encoding_an, include_sci,
-                                  confidentiality, int'(offset), sci));
+    key_lines.push_back($sformatf(
+                        "txsc %0d %0d %0d %0d %0d %016h",
+                        sc,
+                        encoding_an,
+                        include_sci,
+                        confidentiality,
+                        int'(offset),
+                        sci
+                        ));
   endtask
 
   task automatic tx_sa_config(int sc, int an, bit in_use, suite_e suite);
-    csr_write(REG_TX_SA_TABLE + 16'(TX_SA_STRIDE * (4 * sc + an)),
-              32'(in_use) | (32'(suite) << 4));
+    csr_write(REG_TX_SA_TABLE + 16'(TX_SA_STRIDE * (4 * sc + an)), 32'(in_use) | (32'(suite) << 4));
     secy_model.tx_in_use[4*sc+an] = in_use;
   endtask
 
@@ -237,8 +295,7 @@ module tb_sw
   endtask
 
   task automatic rx_sa_config(int sc, int an, bit in_use, suite_e suite);
-    csr_write(REG_RX_SA_TABLE + 16'(RX_SA_STRIDE * (4 * sc + an)),
-              32'(in_use) | (32'(suite) << 4));
+    csr_write(REG_RX_SA_TABLE + 16'(RX_SA_STRIDE * (4 * sc + an)), 32'(in_use) | (32'(suite) << 4));
     secy_model.rx_in_use[4*sc+an] = in_use;
   endtask
 
@@ -262,12 +319,24 @@ module tb_sw
 
   task automatic gcl_load(ptp_time_t base_time, longint unsigned cycle_ns, logic [7:0] gates[$],
                           longint unsigned intervals[$]);
-    logic [15:0] addrs[$];
+    logic [15:0] addrs [$];
     logic [31:0] values[$];
-    addrs = '{REG_GCL_ADMIN_BASE_NS, REG_GCL_ADMIN_BASE_SEC_L, REG_GCL_ADMIN_BASE_SEC_H,
-              REG_GCL_ADMIN_CYCLE_NS, REG_GCL_ADMIN_EXT_NS, REG_GCL_ADMIN_LEN};
-    values = '{32'(base_time.ns), base_time.sec[31:0], 32'(base_time.sec[47:32]), 32'(cycle_ns),
-               0, gates.size()};
+    addrs = '{
+        REG_GCL_ADMIN_BASE_NS,
+        REG_GCL_ADMIN_BASE_SEC_L,
+        REG_GCL_ADMIN_BASE_SEC_H,
+        REG_GCL_ADMIN_CYCLE_NS,
+        REG_GCL_ADMIN_EXT_NS,
+        REG_GCL_ADMIN_LEN
+    };
+    values = '{
+        32'(base_time.ns),
+        base_time.sec[31:0],
+        32'(base_time.sec[47:32]),
+        32'(cycle_ns),
+        0,
+        gates.size()
+    };
     foreach (gates[i]) begin
       addrs = {addrs, REG_GCL_ADMIN_LIST + 16'(8 * i), REG_GCL_ADMIN_LIST + 16'(8 * i + 4)};
       values = {values, 32'(gates[i]), 32'(intervals[i])};
@@ -299,7 +368,8 @@ module tb_sw
   task automatic phc_adjust(longint ppb);
     tb_top.csr.write(REG_PHC_ADJ_PPB, 32'(ppb), resp_scratch);
     check_adjust("ADJ_PPB");
-    if (resp_scratch == AXI_RESP_OKAY) clock_model.write_incr(tb_top.csr.write_cycle, incr_of_ppb(ppb));
+    if (resp_scratch == AXI_RESP_OKAY)
+      clock_model.write_incr(tb_top.csr.write_cycle, incr_of_ppb(ppb));
   endtask
 
   task automatic phc_step(longint ns);
@@ -325,14 +395,15 @@ module tb_sw
       errors++;
     end
     if (tb_top.csr.b_cycle < applied) begin
-      $error("phc: %s response in cycle %0d, before the change reaches time now in cycle %0d", name,
-             tb_top.csr.b_cycle, applied);
+      $error("phc: %s response in cycle %0d, before the change reaches time now in cycle %0d",
+             name, tb_top.csr.b_cycle, applied);
       errors++;
     end
   endfunction
 
   // Time now snapshot, with the cycles of the read's address and data handshakes
-  task automatic phc_read(output mtime_t value, output longint first_cycle, output longint last_cycle);
+  task automatic phc_read(output mtime_t value, output longint first_cycle,
+                          output longint last_cycle);
     logic [31:0] frac;
     logic [31:0] ns;
     logic [31:0] sec_l;
@@ -340,14 +411,14 @@ module tb_sw
     ptp_time_t t;
     csr_read(REG_PHC_TIME_FRAC, frac);
     first_cycle = tb_top.csr.ar_cycle;
-    last_cycle = tb_top.csr.r_cycle;
+    last_cycle  = tb_top.csr.r_cycle;
     csr_read(REG_PHC_TIME_NS, ns);
     csr_read(REG_PHC_TIME_SEC_L, sec_l);
     csr_read(REG_PHC_TIME_SEC_H, sec_h);
-    t.sec = {sec_h[15:0], sec_l};
-    t.ns = ns[NS_W-1:0];
+    t.sec  = {sec_h[15:0], sec_l};
+    t.ns   = ns[NS_W-1:0];
     t.frac = frac;
-    value = mtime_of_ptp(t);
+    value  = mtime_of_ptp(t);
   endtask
 
   // ---------------------------------------------------------------------
@@ -381,8 +452,8 @@ module tb_sw
       logic [31:0] head;
       csr_read(REG_TXR_BASE + 16'(TXR_STRIDE * queue) + TXR_HEAD, head);
       tx_head[queue] = int'(head[15:0]);
-      if ((tx_tail[queue] - tx_head[queue] + TX_RING_SIZE) % TX_RING_SIZE + entries
-          >= TX_RING_SIZE) repeat (50) @(posedge clk);
+      if ((tx_tail[queue] - tx_head[queue] + TX_RING_SIZE) % TX_RING_SIZE + entries >= TX_RING_SIZE)
+        repeat (50) @(posedge clk);
     end
 
     // Descriptor
@@ -405,8 +476,8 @@ module tb_sw
       logic [63:0] addrs[4];
       remaining = frame.size();
       for (int i = 0; i < buffers; i++) begin
-        lengths[i] = (i == buffers - 1) ? remaining
-                   : 1 + int'($urandom_range(remaining - (buffers - i)) % 700);
+        lengths[i] = (i == buffers - 1) ? remaining :
+            1 + int'($urandom_range(remaining - (buffers - i)) % 700);
         if (lengths[i] > remaining - (buffers - 1 - i)) lengths[i] = remaining - (buffers - 1 - i);
         remaining -= lengths[i];
         gather_next += 40'($urandom_range(63));
@@ -422,18 +493,18 @@ module tb_sw
         remaining += lengths[i];
       end
       d.buf0_addr = addrs[0];
-      d.buf0_len = 16'(lengths[0]);
+      d.buf0_len  = 16'(lengths[0]);
       if (buffers > 1) begin
         d.buf1_addr = addrs[1];
-        d.buf1_len = 16'(lengths[1]);
+        d.buf1_len  = 16'(lengths[1]);
       end
       if (buffers > 2) begin
         d.buf2_addr = addrs[2];
-        d.buf2_len = 16'(lengths[2]);
+        d.buf2_len  = 16'(lengths[2]);
       end
       if (buffers > 3) begin
         d.buf3_addr = addrs[3];
-        d.buf3_len = 16'(lengths[3]);
+        d.buf3_len  = 16'(lengths[3]);
       end
     end
     ring = TX_RING_BASE + TX_RING_STRIDE * 40'(queue);
@@ -447,7 +518,7 @@ module tb_sw
         tb_top.mem.write_byte(ring + 40'(64 * entry + i % 64), frame[i]);
       end
     end
-    tx_tail[queue] = (tx_tail[queue] + entries) % TX_RING_SIZE;
+    tx_tail[queue]  = (tx_tail[queue] + entries) % TX_RING_SIZE;
     post.post_cycle = tb_top.cycle;
     posts.push_back(post);
     by_cookie[post.cookie] = post;
@@ -474,7 +545,8 @@ module tb_sw
 
   // Clear the completion ring memory so that old records are not read again
   function automatic void tx_clear_record_memory();
-    for (int i = 0; i < TXC_RING_SIZE; i++) tb_top.mem.write_word(TXC_RING_BASE + 40'(32 * i), 32, '0);
+    for (int i = 0; i < TXC_RING_SIZE; i++)
+    tb_top.mem.write_word(TXC_RING_BASE + 40'(32 * i), 32, '0);
   endfunction
 
   // Forget ring positions after a TX soft reset, which sets HEAD, TAIL, TXC_HEAD and TXC_TAIL to 0
@@ -491,7 +563,7 @@ module tb_sw
     logic [31:0] tail;
     csr_read(REG_TXC_TAIL, tail);
     while (txc_head != int'(tail[15:0])) begin
-      tx_cpl_t c;
+      tx_cpl_t   c;
       tb_tx_post post;
       ptp_time_t t;
       c = tx_cpl_t'(tb_top.mem.read_word(TXC_RING_BASE + 40'(32 * txc_head), 32));
@@ -560,8 +632,8 @@ module tb_sw
     logic [31:0] tail;
     logic [39:0] record_addr;
     ptp_time_t t;
-    base = REG_RXR_BASE + 16'(RXR_STRIDE * queue);
-    found = 0;
+    base   = REG_RXR_BASE + 16'(RXR_STRIDE * queue);
+    found  = 0;
     result = null;
     for (int i = 0; i < max_polls; i++) begin
       csr_read(base + RXR_CPL_TAIL, tail);
@@ -580,8 +652,8 @@ module tb_sw
       $error("rx: completion record of ring %0d has unknown bits: %h", queue, result.record);
       errors++;
     end
-    tb_top.mem.read_bytes(rx_buffer_addr(queue, int'(result.record.buf_index))
-                          + 40'(result.record.buf_offset), int'(result.record.length),
+    tb_top.mem.read_bytes(rx_buffer_addr(queue, int'(result.record.buf_index)
+                          ) + 40'(result.record.buf_offset), int'(result.record.length),
                           result.frame);
     t.sec = result.record.ts_sec[SEC_W-1:0];
     t.ns = result.record.ts_ns[NS_W-1:0];

@@ -5,7 +5,7 @@ module tb_tests
   import ul_model_pkg::*;
   import tb_pkg::*;
 (
-  input logic clk
+    input logic clk
 );
 
   // One receive stimulus frame from the generator
@@ -95,12 +95,13 @@ module tb_tests
   task automatic tx_macsec_sc(int sc, int an, suite_e suite, bit include_sci, bit confidentiality,
                               conf_offset_e offset);
     logic [255:0] key;
-    logic [95:0] salt;
-    key = random_key();
+    logic [ 95:0] salt;
+    key  = random_key();
     salt = {$urandom, $urandom, $urandom};
     tb_top.sw.sa_install(1'b0, sc, an, suite, key, $urandom, salt);
     tb_top.sw.tx_sa_config(sc, an, 1'b1, suite);
-    tb_top.sw.tx_sc_config(sc, an, include_sci, confidentiality, offset, {48'h0200_0000_0A00 | 48'(sc), 16'h0001});
+    tb_top.sw.tx_sc_config(sc, an, include_sci, confidentiality, offset, {
+                           48'h0200_0000_0A00 | 48'(sc), 16'h0001});
   endtask
 
   // The eight transmit SCs cover every suite, both SecTAG forms, every offset and integrity only
@@ -108,9 +109,18 @@ module tb_tests
     int an[8] = '{0, 1, 2, 3, 1, 0, 3, 2};
     bit sci[8] = '{1, 0, 1, 0, 0, 1, 0, 1};
     bit conf[8] = '{1, 1, 1, 1, 0, 1, 1, 0};
-    conf_offset_e offset[8] = '{OFFSET_0, OFFSET_30, OFFSET_50, OFFSET_0, OFFSET_0, OFFSET_50,
-                                OFFSET_30, OFFSET_0};
-    for (int sc = 0; sc < 8; sc++) tx_macsec_sc(sc, an[sc], suite_e'(sc % 4), sci[sc], conf[sc], offset[sc]);
+    conf_offset_e offset[8] = '{
+        OFFSET_0,
+        OFFSET_30,
+        OFFSET_50,
+        OFFSET_0,
+        OFFSET_0,
+        OFFSET_50,
+        OFFSET_30,
+        OFFSET_0
+    };
+    for (int sc = 0; sc < 8; sc++)
+      tx_macsec_sc(sc, an[sc], suite_e'(sc % 4), sci[sc], conf[sc], offset[sc]);
     tb_top.sw.sa_commit();
   endtask
 
@@ -122,7 +132,7 @@ module tb_tests
     string line;
     int fd;
     path = {tb_top.case_dir, "/", case_name, ".stim"};
-    fd = $fopen(path, "r");
+    fd   = $fopen(path, "r");
     stim_frames.delete();
     stim_keys.delete();
     stim_sci.delete();
@@ -131,7 +141,9 @@ module tb_tests
       fail($sformatf("cannot open receive stimulus %s", path));
       return;
     end
-    while ($fgets(line, fd) > 0) begin
+    while ($fgets(
+        line, fd
+    ) > 0) begin
       string kind;
       int n;
       if (line.len() == 0 || line[0] == "#") continue;
@@ -163,9 +175,21 @@ module tb_tests
         string wire_text;
         f = new();
         f.info = new();
-        n = $sscanf(line, "frame %d %d %h %h %d %d %d %d %d %s %s", f.info.sc, f.info.an,
-                    f.info.pn_low, f.info.sender_pn, has_tag, c_bit, e_bit, icv, f.ring, plain,
-                    wire_text);
+        n = $sscanf(
+            line,
+            "frame %d %d %h %h %d %d %d %d %d %s %s",
+            f.info.sc,
+            f.info.an,
+            f.info.pn_low,
+            f.info.sender_pn,
+            has_tag,
+            c_bit,
+            e_bit,
+            icv,
+            f.ring,
+            plain,
+            wire_text
+        );
         if (n != 11) fail($sformatf("bad frame line in %s: %s", path, line));
         f.info.has_sectag = has_tag != 0;
         f.info.c_bit = c_bit != 0;
@@ -186,7 +210,8 @@ module tb_tests
   // Install the stimulus keys and put their SAs in use
   task automatic rx_install_stim_keys();
     foreach (stim_sci[sc]) tb_top.sw.rx_sc_config(sc, stim_sci[sc], 1'b1, stim_offset[sc]);
-    foreach (stim_keys[i]) tb_top.sw.rx_sa_config(stim_keys[i].sc, stim_keys[i].an, 1'b0, stim_keys[i].suite);
+    foreach (stim_keys[i])
+      tb_top.sw.rx_sa_config(stim_keys[i].sc, stim_keys[i].an, 1'b0, stim_keys[i].suite);
     tb_top.sw.sa_commit();
     foreach (stim_keys[i]) begin
       rx_stim_key k;
@@ -216,8 +241,8 @@ module tb_tests
 
   // Send a plain frame with optional error injection
   function automatic tb_wire_frame rx_send_plain(int length, int pcp, bit ptp, bit deliver,
-                                                 int ring, int start_lane = -1,
-                                                 bit bad_fcs = 0, int error_at = -1);
+                                                 int ring, int start_lane = -1, bit bad_fcs = 0,
+                                                 int error_at = -1);
     rx_stim_frame f;
     tb_wire_frame w;
     f = new();
@@ -251,9 +276,16 @@ module tb_tests
         f = rx_expected[r].pop_front();
         tb_top.sw.rx_expect(r, got, found, polls);
         if (!found) begin
-          fail($sformatf("ring %0d: no completion for the frame sent in cycle %0d (%0d bytes, SC %0d AN %0d PN %0h, verdict %s)",
-                         r, f.sent.sfd_cycle, f.wire_bytes.size(), f.info.sc, f.info.an,
-                         f.info.sender_pn, f.verdict.name()));
+          fail($sformatf(
+               "ring %0d: no completion for the frame sent in cycle %0d (%0d bytes, SC %0d AN %0d PN %0h, verdict %s)",
+               r,
+               f.sent.sfd_cycle,
+               f.wire_bytes.size(),
+               f.info.sc,
+               f.info.an,
+               f.info.sender_pn,
+               f.verdict.name()
+               ));
           rx_expected[r].delete();
           break;
         end
@@ -268,15 +300,27 @@ module tb_tests
             end
           end
           if (later >= 0) begin
-            fail($sformatf("ring %0d: frame sent in cycle %0d (%0d bytes, SC %0d AN %0d PN %0h, verdict %s) is missing",
-                           r, f.sent.sfd_cycle, f.wire_bytes.size(), f.info.sc, f.info.an,
-                           f.info.sender_pn, f.verdict.name()));
+            fail($sformatf(
+                 "ring %0d: frame sent in cycle %0d (%0d bytes, SC %0d AN %0d PN %0h, verdict %s) is missing",
+                 r,
+                 f.sent.sfd_cycle,
+                 f.wire_bytes.size(),
+                 f.info.sc,
+                 f.info.an,
+                 f.info.sender_pn,
+                 f.verdict.name()
+                 ));
             for (int k = 0; k < later; k++) begin
-              fail($sformatf("ring %0d: frame sent in cycle %0d (%0d bytes, SC %0d AN %0d PN %0h, verdict %s) is missing",
-                             r, rx_expected[r][0].sent.sfd_cycle,
-                             rx_expected[r][0].wire_bytes.size(), rx_expected[r][0].info.sc,
-                             rx_expected[r][0].info.an, rx_expected[r][0].info.sender_pn,
-                             rx_expected[r][0].verdict.name()));
+              fail($sformatf(
+                   "ring %0d: frame sent in cycle %0d (%0d bytes, SC %0d AN %0d PN %0h, verdict %s) is missing",
+                   r,
+                   rx_expected[r][0].sent.sfd_cycle,
+                   rx_expected[r][0].wire_bytes.size(),
+                   rx_expected[r][0].info.sc,
+                   rx_expected[r][0].info.an,
+                   rx_expected[r][0].info.sender_pn,
+                   rx_expected[r][0].verdict.name()
+                   ));
               void'(rx_expected[r].pop_front());
             end
             f = rx_expected[r].pop_front();
@@ -291,17 +335,33 @@ module tb_tests
       bit found;
       tb_top.sw.rx_expect(r, got, found, 20);
       if (found) begin
-        fail($sformatf("ring %0d: unexpected frame of %0d bytes, verdict %0d, SC %0d AN %0d PN %0h, timestamp %s",
-                       r, got.record.length, got.record.verdict, got.record.sc, got.record.an,
-                       got.record.pn, mtime_str(got.timestamp)));
+        fail($sformatf(
+             "ring %0d: unexpected frame of %0d bytes, verdict %0d, SC %0d AN %0d PN %0h, timestamp %s",
+             r,
+             got.record.length,
+             got.record.verdict,
+             got.record.sc,
+             got.record.an,
+             got.record.pn,
+             mtime_str(
+                 got.timestamp
+             )
+             ));
       end
     end
   endtask
 
   function automatic void rx_compare(rx_stim_frame f, tb_rx_result got);
     string where;
-    where = $sformatf("ring %0d frame with SFD in cycle %0d lane %0d (SC %0d AN %0d PN %0h)", got.ring,
-                      f.sent.sfd_cycle, f.sent.sfd_lane, f.info.sc, f.info.an, f.info.sender_pn);
+    where = $sformatf(
+        "ring %0d frame with SFD in cycle %0d lane %0d (SC %0d AN %0d PN %0h)",
+        got.ring,
+        f.sent.sfd_cycle,
+        f.sent.sfd_lane,
+        f.info.sc,
+        f.info.an,
+        f.info.sender_pn
+    );
     rx_frames_checked++;
     if (got.frame != f.plain) begin
       int first_diff;
@@ -312,20 +372,36 @@ module tb_tests
           break;
         end
       end
-      fail($sformatf("%s: data differs, length %0d expected %0d, first difference at byte %0d (%s)",
-                     where, got.frame.size(), f.plain.size(), first_diff,
-                     first_diff >= 0 && first_diff < got.frame.size()
-                     ? $sformatf("got %02h, expected %02h", got.frame[first_diff], f.plain[first_diff])
-                     : "length"));
+      fail($sformatf(
+           "%s: data differs, length %0d expected %0d, first difference at byte %0d (%s)",
+           where,
+           got.frame.size(),
+           f.plain.size(),
+           first_diff,
+           first_diff >= 0 && first_diff < got.frame.size() ? $sformatf(
+               "got %02h, expected %02h", got.frame[first_diff], f.plain[first_diff]
+           ) : "length"
+           ));
     end
     if (int'(got.record.verdict) != int'(f.verdict)) begin
-      fail($sformatf("%s: verdict %0d, model %0d (%s)", where, got.record.verdict, f.verdict,
-                     f.verdict.name()));
+      fail($sformatf(
+           "%s: verdict %0d, model %0d (%s)", where, got.record.verdict, f.verdict, f.verdict.name()
+           ));
     end
     if (got.timestamp != f.sent.sfd_time) begin
-      fail($sformatf("%s: timestamp %s, model %s (difference %0d units)", where,
-                     mtime_str(got.timestamp), mtime_str(f.sent.sfd_time),
-                     mtime_diff(got.timestamp, f.sent.sfd_time)));
+      fail($sformatf(
+           "%s: timestamp %s, model %s (difference %0d units)",
+           where,
+           mtime_str(
+               got.timestamp
+           ),
+           mtime_str(
+               f.sent.sfd_time
+           ),
+           mtime_diff(
+               got.timestamp, f.sent.sfd_time
+           )
+           ));
     end
   endfunction
 
@@ -333,8 +409,8 @@ module tb_tests
   // Transmit checks
   // ---------------------------------------------------------------------
   // Post random frames over classes; MACsec on the SCs set up before
-  task automatic tx_random_frames(int count, int min_len, int max_len, bit macsec,
-                                  int classes = 8, bit gather = 1);
+  task automatic tx_random_frames(int count, int min_len, int max_len, bit macsec, int classes = 8,
+                                  bit gather = 1);
     for (int i = 0; i < count; i++) begin
       byte unsigned frame[$];
       tb_tx_post post;
@@ -342,13 +418,14 @@ module tb_tests
       int buffers;
       int pick;
       pick = int'($urandom_range(9));
-      length = (pick == 0) ? min_len : (pick == 1) ? max_len
-             : min_len + int'($urandom_range(max_len - min_len));
+      length = (pick == 0) ?
+          min_len : (pick == 1) ? max_len : min_len + int'($urandom_range(max_len - min_len));
       random_frame(length, (i % 3 == 0) ? int'($urandom_range(7)) : -1, i % 5 == 0, frame);
       buffers = -1;
-      if (gather && ($urandom_range(2) == 0 || length > INLINE_MAX)) buffers = 1 + int'($urandom_range(3));
-      tb_top.sw.tx_send(int'($urandom_range(classes - 1)), 1'b0, '0, int'($urandom_range(7)), macsec,
-                 frame, buffers, post);
+      if (gather && ($urandom_range(2) == 0 || length > INLINE_MAX))
+        buffers = 1 + int'($urandom_range(3));
+      tb_top.sw.tx_send(int'($urandom_range(classes - 1)), 1'b0, '0, int'($urandom_range(7)),
+                        macsec, frame, buffers, post);
     end
   endtask
 
@@ -370,10 +447,22 @@ module tb_tests
       if (!p.done || p.checked) continue;
       if (p.status != TX_ST_OK) begin
         if (expect_all_ok) begin
-          fail($sformatf("cookie %0d (class %0d, %0d bytes) completed with status %0d%s", p.cookie,
-                         p.cls, p.frame.size(), p.status,
-                         p.launch ? $sformatf(", launch %s, posted at %s", mtime_str(p.launch_time),
-                                              mtime_str(clock_model.now(p.post_cycle))) : ""));
+          fail($sformatf(
+               "cookie %0d (class %0d, %0d bytes) completed with status %0d%s",
+               p.cookie,
+               p.cls,
+               p.frame.size(),
+               p.status,
+               p.launch ? $sformatf(
+                   ", launch %s, posted at %s",
+                   mtime_str(
+                       p.launch_time
+                   ),
+                   mtime_str(
+                       clock_model.now(p.post_cycle)
+                   )
+               ) : ""
+               ));
         end
         continue;
       end
@@ -392,17 +481,36 @@ module tb_tests
           end
         end
         if (pick < 0) begin
-          fail($sformatf("cookie %0d: completion timestamp %s, no frame on the wire", p.cookie,
-                         mtime_str(p.cpl_time)));
+          fail($sformatf(
+               "cookie %0d: completion timestamp %s, no frame on the wire",
+               p.cookie,
+               mtime_str(
+                   p.cpl_time
+               )
+               ));
           continue;
         end
-        fail($sformatf({"cookie %0d: completion timestamp %s matches no SFD on the wire, nearest ",
-                        "is %s (SFD cycle %0d lane %0d, %0d units, %.2f cycles away)"}, p.cookie,
-                       mtime_str(p.cpl_time), mtime_str(tb_top.pcs_tx.frames[pick].sfd_time),
-                       tb_top.pcs_tx.frames[pick].sfd_cycle, tb_top.pcs_tx.frames[pick].sfd_lane,
-                       mtime_diff(p.cpl_time, tb_top.pcs_tx.frames[pick].sfd_time),
-                       real'(mtime_diff(p.cpl_time, tb_top.pcs_tx.frames[pick].sfd_time))
-                       / real'(INCR_NOMINAL)));
+        fail($sformatf(
+             {
+               "cookie %0d: completion timestamp %s matches no SFD on the wire, nearest ",
+               "is %s (SFD cycle %0d lane %0d, %0d units, %.2f cycles away)"
+             },
+             p.cookie,
+             mtime_str(
+                 p.cpl_time
+             ),
+             mtime_str(
+                 tb_top.pcs_tx.frames[pick].sfd_time
+             ),
+             tb_top.pcs_tx.frames[pick].sfd_cycle,
+             tb_top.pcs_tx.frames[pick].sfd_lane,
+             mtime_diff(
+                 p.cpl_time, tb_top.pcs_tx.frames[pick].sfd_time
+             ),
+             real'(mtime_diff(
+                 p.cpl_time, tb_top.pcs_tx.frames[pick].sfd_time
+             )) / real'(INCR_NOMINAL)
+             ));
         // Check the rest against the nearest frame when it is within a few cycles
         if (nearest < 16 * longint'(INCR_NOMINAL)) tx_check_frame(p, tb_top.pcs_tx.frames[pick]);
         continue;
@@ -411,8 +519,11 @@ module tb_tests
     end
     tx_check_pn_order();
     if (tb_top.pcs_tx.frames.size() != count_ok()) begin
-      fail($sformatf("%0d frames on the wire, %0d completions with status OK",
-                     tb_top.pcs_tx.frames.size(), count_ok()));
+      fail($sformatf(
+           "%0d frames on the wire, %0d completions with status OK",
+           tb_top.pcs_tx.frames.size(),
+           count_ok()
+           ));
     end
     foreach (tb_top.sw.posts[i]) if (tb_top.sw.posts[i].done) tb_top.sw.posts[i].checked = 1;
     run_tx_post_check = 1;
@@ -423,7 +534,8 @@ module tb_tests
     n = 0;
     foreach (tb_top.sw.posts[i]) begin
       if (tb_top.sw.posts[i].done && !tb_top.sw.posts[i].checked
-          && tb_top.sw.posts[i].status == TX_ST_OK) n++;
+          && tb_top.sw.posts[i].status == TX_ST_OK)
+        n++;
     end
     return n;
   endfunction
@@ -434,15 +546,23 @@ module tb_tests
     data = w.data;
     repeat (4) void'(data.pop_back());
     if (!p.macsec && data != p.frame) begin
-      fail($sformatf("cookie %0d: plain frame on the wire differs (%0d bytes, posted %0d)",
-                     p.cookie, data.size(), p.frame.size()));
+      fail($sformatf(
+           "cookie %0d: plain frame on the wire differs (%0d bytes, posted %0d)",
+           p.cookie,
+           data.size(),
+           p.frame.size()
+           ));
     end
     if (p.macsec) begin
       int extra;
       extra = SECTAG_BYTES + ICV_BYTES + (secy_model.tx_sc[p.sc].include_sci ? SCI_BYTES : 0);
       if (data.size() != p.frame.size() + extra) begin
-        fail($sformatf("cookie %0d: MACsec frame is %0d bytes, expected %0d", p.cookie,
-                       data.size(), p.frame.size() + extra));
+        fail($sformatf(
+             "cookie %0d: MACsec frame is %0d bytes, expected %0d",
+             p.cookie,
+             data.size(),
+             p.frame.size() + extra
+             ));
       end
     end
     if (qbv_classes[p.cls]) tx_check_gate(p, w);
@@ -457,9 +577,20 @@ module tb_tests
       if (diff < 0) diff = -diff;
       if (diff > worst_launch_error) worst_launch_error = diff;
       if (w.sfd_cycle != expect_cycle || w.sfd_lane != expect_lane) begin
-        fail($sformatf("cookie %0d: launch %s, SFD in cycle %0d lane %0d (%s), model cycle %0d lane %0d",
-                       p.cookie, mtime_str(p.launch_time), w.sfd_cycle, w.sfd_lane,
-                       mtime_str(w.sfd_time), expect_cycle, expect_lane));
+        fail($sformatf(
+             "cookie %0d: launch %s, SFD in cycle %0d lane %0d (%s), model cycle %0d lane %0d",
+             p.cookie,
+             mtime_str(
+                 p.launch_time
+             ),
+             w.sfd_cycle,
+             w.sfd_lane,
+             mtime_str(
+                 w.sfd_time
+             ),
+             expect_cycle,
+             expect_lane
+             ));
       end
       // At 25 Gb/s a lane-0 position owns up to T' + b', which is 2b plus the remainder of
       // incr / 8 past its SFD time, so the bound is that rather than a plain quarter increment
@@ -472,8 +603,16 @@ module tb_tests
         tolerance = 2 * b + (incr - 8 * b);
       end
       if (diff > tolerance) begin
-        fail($sformatf("cookie %0d: SFD %.4f ns from its launch time, bound %.4f ns", p.cookie,
-                       units_to_ns(diff), units_to_ns(tolerance)));
+        fail($sformatf(
+             "cookie %0d: SFD %.4f ns from its launch time, bound %.4f ns",
+             p.cookie,
+             units_to_ns(
+                 diff
+             ),
+             units_to_ns(
+                 tolerance
+             )
+             ));
       end
     end
   endfunction
@@ -490,16 +629,33 @@ module tb_tests
     // Gates refer to the SFD, so the window must hold the last ns that its start position owns
     position_bounds(clock_model, w.sfd_cycle, w.sfd_lane, rate10, tb_top.pcs_tx.phase0, low, high);
     first = last_ns_before(high);
-    last = clock_model.now(w.end_cycle) + 96'(w.end_lane + GAP_BYTES) * 96'(b);
+    last  = clock_model.now(w.end_cycle) + 96'(w.end_lane + GAP_BYTES) * 96'(b);
     if (!gcl_model.open_at(p.cls, first)) begin
-      fail($sformatf("cookie %0d: class %0d frame, SFD in cycle %0d lane %0d, its gate is closed at %s",
-                     p.cookie, p.cls, w.sfd_cycle, w.sfd_lane, mtime_str(first)));
+      fail($sformatf(
+           "cookie %0d: class %0d frame, SFD in cycle %0d lane %0d, its gate is closed at %s",
+           p.cookie,
+           p.cls,
+           w.sfd_cycle,
+           w.sfd_lane,
+           mtime_str(
+               first
+           )
+           ));
       return;
     end
     close = gcl_model.close_after(p.cls, first, last + 96'(64'd1 << 40));
     if (close < last) begin
-      fail($sformatf("cookie %0d: class %0d frame ends at %s, after its gate closes at %s",
-                     p.cookie, p.cls, mtime_str(last), mtime_str(close)));
+      fail($sformatf(
+           "cookie %0d: class %0d frame ends at %s, after its gate closes at %s",
+           p.cookie,
+           p.cls,
+           mtime_str(
+               last
+           ),
+           mtime_str(
+               close
+           )
+           ));
     end
   endfunction
 
@@ -534,8 +690,14 @@ module tb_tests
         end
       end
       if (!ok || pn != p.pn) begin
-        fail($sformatf("cookie %0d: sent on SC %0d AN %0d with PN %0h, model PN %0h", p.cookie, p.sc,
-                       p.an, p.pn, pn));
+        fail($sformatf(
+             "cookie %0d: sent on SC %0d AN %0d with PN %0h, model PN %0h",
+             p.cookie,
+             p.sc,
+             p.an,
+             p.pn,
+             pn
+             ));
       end
     end
   endfunction
@@ -594,21 +756,24 @@ module tb_tests
         int length;
         length = (i % 6 == 0) ? 60 : (i % 6 == 1) ? 1996 : 60 + int'($urandom_range(1936));
         random_frame(length, -1, 0, frame);
-        launch = mtime_add(now, 20_000 * 64'sd4294967296 + longint'(i) * 2_000 * 64'sd4294967296
-                           + longint'($urandom));
-        tb_top.sw.tx_send(7, 1'b1, launch, i % 8, 1'b1, frame, (length > 192) ? 1 + i % 4 : -1, post);
+        launch = mtime_add(
+            now,
+            20_000 * 64'sd4294967296 + longint'(i) * 2_000 * 64'sd4294967296 + longint'($urandom)
+        );
+        tb_top.sw.tx_send(7, 1'b1, launch, i % 8, 1'b1, frame, (length > 192) ? 1 + i % 4 : -1,
+                          post);
       end
       rx_send_stim();
     join
     rx_check_all();
     tx_check_all();
-    $display("%s: worst SFD distance from launch time %.4f ns", name,
-             units_to_ns(worst_launch_error));
+    $display("%s: worst SFD distance from launch time %.4f ns", name, units_to_ns(
+             worst_launch_error));
   endtask
 
   // Launch times between grid points at -1000, 0 and +1000 ppm
   task automatic test_launch_exact();
-    longint rates[3] = '{-1_000_000, 0, 1_000_000};
+    longint rates  [3] = '{-1_000_000, 0, 1_000_000};
     longint forced;
     // +launch_ppb=N runs all three rounds at one rate, to separate rate changes from the rest
     if ($value$plusargs("launch_ppb=%d", forced)) rates = '{forced, forced, forced};
@@ -644,8 +809,8 @@ module tb_tests
         tb_top.sw.tx_send(6, 1'b1, launch, 0, 1'b0, frame, -1, post);
       end
       tx_check_all();
-      $display("%s: rate %0d ppb, worst SFD distance %.5f ns", name, rates[r],
-               units_to_ns(worst_launch_error));
+      $display("%s: rate %0d ppb, worst SFD distance %.5f ns", name, rates[r], units_to_ns(
+               worst_launch_error));
       tb_top.pcs_tx.clear();
     end
   endtask
@@ -670,7 +835,8 @@ module tb_tests
     longint cycles;
     bytes = 0;
     if (last <= first) return 0.0;
-    for (int i = first; i < last; i++) bytes += stim_frames[i].wire_bytes.size() + 4 + PREAMBLE_BYTES + GAP_BYTES;
+    for (int i = first; i < last; i++)
+    bytes += stim_frames[i].wire_bytes.size() + 4 + PREAMBLE_BYTES + GAP_BYTES;
     cycles = stim_frames[last].sent.sfd_cycle - stim_frames[first].sent.sfd_cycle;
     if (cycles <= 0) return 0.0;
     return real'(bytes) * 8.0 / (real'(cycles) * real'(CLK_PERIOD_PS) / 1000.0);
@@ -752,14 +918,16 @@ module tb_tests
                      stim_frames.size() - THROUGHPUT_SHORT, random_first, random_last);
 
     // Skip the pipeline fill at the start of each stream
-    tx_short = tx_rate(short_first + 20, short_last);
+    tx_short  = tx_rate(short_first + 20, short_last);
     tx_random = tx_rate(random_first + 4, random_last);
-    rx_short = rx_rate(0, THROUGHPUT_SHORT - 1);
+    rx_short  = rx_rate(0, THROUGHPUT_SHORT - 1);
     rx_random = rx_rate(THROUGHPUT_SHORT, stim_frames.size() - 1);
-    $display("%s: 64-byte stream: transmit %.3f Gb/s over frames %0d to %0d, receive offered %.3f Gb/s",
-             name, tx_short, short_first + 20, short_last, rx_short);
-    $display("%s: random-length stream: transmit %.3f Gb/s over frames %0d to %0d, receive offered %.3f Gb/s",
-             name, tx_random, random_first + 4, random_last, rx_random);
+    $display(
+        "%s: 64-byte stream: transmit %.3f Gb/s over frames %0d to %0d, receive offered %.3f Gb/s",
+        name, tx_short, short_first + 20, short_last, rx_short);
+    $display(
+        "%s: random-length stream: transmit %.3f Gb/s over frames %0d to %0d, receive offered %.3f Gb/s",
+        name, tx_random, random_first + 4, random_last, rx_random);
     // The window is counted in whole cycles from /S/ to /S/, so a lane-4 start at either edge
     // can add half a cycle (4 bytes) to the line-rate span and nothing else. The bound is
     // 8 x cycles <= span + 4 bytes, which one start position (4 bytes) lost in every hundred
@@ -775,16 +943,25 @@ module tb_tests
     $display("%s: random-length stream: %0d cycles for a line-rate span of %0d bytes", name,
              random_cycles, random_span);
     if (8 * short_cycles > short_span + THROUGHPUT_EDGE_BYTES) begin
-      fail($sformatf("64-byte transmit took %0d cycles, line rate allows %0d", short_cycles,
-                     (short_span + THROUGHPUT_EDGE_BYTES) / 8));
+      fail($sformatf(
+           "64-byte transmit took %0d cycles, line rate allows %0d",
+           short_cycles,
+           (short_span + THROUGHPUT_EDGE_BYTES) / 8
+           ));
     end
     if (8 * random_cycles > random_span + THROUGHPUT_EDGE_BYTES) begin
-      fail($sformatf("random-length transmit took %0d cycles, line rate allows %0d", random_cycles,
-                     (random_span + THROUGHPUT_EDGE_BYTES) / 8));
+      fail($sformatf(
+           "random-length transmit took %0d cycles, line rate allows %0d",
+           random_cycles,
+           (random_span + THROUGHPUT_EDGE_BYTES) / 8
+           ));
     end
     if (rx_short < 24.75 || rx_random < 24.75) begin
-      fail($sformatf("the receive stimulus was offered at %.3f and %.3f Gb/s, below 25 Gb/s", rx_short,
-                     rx_random));
+      fail($sformatf(
+           "the receive stimulus was offered at %.3f and %.3f Gb/s, below 25 Gb/s",
+           rx_short,
+           rx_random
+           ));
     end
 
     // Every receive frame delivered, none dropped or overrun
@@ -805,8 +982,18 @@ module tb_tests
     tb_top.sw.rx_secy_config(VALIDATE_CHECK, 1'b1, 0);
     for (int i = 0; i < 40; i++) begin
       tb_top.pcs_rx.extra_gap = int'($urandom_range(3)) * (i % 2);
-      void'(rx_send_plain(60 + int'($urandom_range(300)), int'($urandom_range(7)), i % 7 == 0, 1,
-                          -1, i % 2 == 0 ? 0 : 4));
+      void'(rx_send_plain(
+          60 + int'($urandom_range(
+              300
+          )),
+          int'($urandom_range(
+              7
+          )),
+          i % 7 == 0,
+          1,
+          -1,
+          i % 2 == 0 ? 0 : 4
+      ));
       case (i % 10)
         3: void'(rx_send_plain(80, -1, 0, 0, 0, -1, 1));
         5: void'(rx_send_plain(100, -1, 0, 0, 0, -1, 0, 30));
@@ -820,10 +1007,12 @@ module tb_tests
     // Again with the clock running fast, then slow
     while (tb_top.pcs_rx.busy()) @(posedge clk);
     tb_top.sw.phc_adjust(1_000_000);
-    for (int i = 0; i < 16; i++) void'(rx_send_plain(60 + 17 * i, -1, 0, 1, -1, i % 2 == 0 ? 0 : 4));
+    for (int i = 0; i < 16; i++)
+      void'(rx_send_plain(60 + 17 * i, -1, 0, 1, -1, i % 2 == 0 ? 0 : 4));
     rx_check_all();
     tb_top.sw.phc_adjust(-1_000_000);
-    for (int i = 0; i < 16; i++) void'(rx_send_plain(60 + 13 * i, -1, 0, 1, -1, i % 2 == 0 ? 4 : 0));
+    for (int i = 0; i < 16; i++)
+      void'(rx_send_plain(60 + 13 * i, -1, 0, 1, -1, i % 2 == 0 ? 4 : 0));
     rx_check_all();
   endtask
 
@@ -845,7 +1034,8 @@ module tb_tests
     begin
       logic [255:0] key;
       key = random_key();
-      tb_top.sw.sa_install(1'b0, 3, 2, SUITE_XPN_256, key, $urandom, {$urandom, $urandom, $urandom});
+      tb_top.sw.sa_install(1'b0, 3, 2, SUITE_XPN_256, key, $urandom, {$urandom, $urandom, $urandom
+                           });
       tb_top.sw.tx_sa_config(3, 2, 1'b1, SUITE_XPN_256);
     end
     tb_top.sw.sa_commit();
@@ -924,7 +1114,8 @@ module tb_tests
       begin
         fork
           tx_random_frames(40, 60, 1500, 1'b0);
-          for (int i = 0; i < 40; i++) void'(rx_send_plain(60 + int'($urandom_range(1400)), -1, 0, 1, 0));
+          for (int i = 0; i < 40; i++)
+          void'(rx_send_plain(60 + int'($urandom_range(1400)), -1, 0, 1, 0));
         join
       end
       begin
@@ -943,13 +1134,15 @@ module tb_tests
         tb_top.csr.read_at_reset_end(REG_ID, value, resp, handshake);
       end
     join
-    $display("%s: read after reset handshake in cycle %0d (cycle 0 is the first out of reset)", name,
-             handshake);
+    $display("%s: read after reset handshake in cycle %0d (cycle 0 is the first out of reset)",
+             name, handshake);
     if (value !== ID_VALUE || resp !== AXI_RESP_OKAY) begin
-      fail($sformatf("read in the first cycle after reset returned %08h, response %0d", value, resp));
+      fail($sformatf("read in the first cycle after reset returned %08h, response %0d", value, resp
+           ));
     end
     // Offered in cycle 0, the first with rst_n high; ready comes from a flop, so cycle 1
-    if (handshake != 1) fail($sformatf("ID read handshake in cycle %0d, expected cycle 1", handshake));
+    if (handshake != 1)
+      fail($sformatf("ID read handshake in cycle %0d, expected cycle 1", handshake));
 
     // Clean traffic after the reset, in a fresh capture
     tb_top.pcs_tx.pcap_close();
@@ -979,10 +1172,21 @@ module tb_tests
     longint last;
     tb_top.sw.phc_read(value, first, last);
     if (value != clock_model.now(first + 1)) begin
-      fail($sformatf("time read %s, model %s (address handshake in cycle %0d, %.2f cycles apart)",
-                     mtime_str(value), mtime_str(clock_model.now(first + 1)), first,
-                     real'(mtime_diff(value, clock_model.now(first + 1)))
-                     / real'(clock_model.incr_at(first + 1))));
+      fail($sformatf(
+           "time read %s, model %s (address handshake in cycle %0d, %.2f cycles apart)",
+           mtime_str(
+               value
+           ),
+           mtime_str(
+               clock_model.now(first + 1)
+           ),
+           first,
+           real'(mtime_diff(
+               value, clock_model.now(first + 1)
+           )) / real'(clock_model.incr_at(
+               first + 1
+           ))
+           ));
     end else begin
       $display("%s: time read %s equals the model, address handshake in cycle %0d", name,
                mtime_str(value), first);
@@ -1001,8 +1205,17 @@ module tb_tests
       tb_top.sw.phc_step(steps[i]);
       tb_top.sw.phc_read(value, first, last);
       if (value != clock_model.now(first + 1)) begin
-        fail($sformatf("step %0d ns: time read %s, model %s (address handshake in cycle %0d)",
-                       steps[i], mtime_str(value), mtime_str(clock_model.now(first + 1)), first));
+        fail($sformatf(
+             "step %0d ns: time read %s, model %s (address handshake in cycle %0d)",
+             steps[i],
+             mtime_str(
+                 value
+             ),
+             mtime_str(
+                 clock_model.now(first + 1)
+             ),
+             first
+             ));
       end
     end
     tb_top.sw.csr_write(REG_PHC_ADJ_PPB, 32'(2_000_000), AXI_RESP_SLVERR);
@@ -1072,9 +1285,11 @@ module tb_tests
     if (value[CTRL_TX_SOFT_RESET]) fail("CTRL.TX_SOFT_RESET still reads 1 after STATUS cleared");
     for (int c = 0; c < NUM_CLASSES; c++) begin
       tb_top.sw.csr_read(REG_TXR_BASE + 16'(TXR_STRIDE * c) + TXR_HEAD, value);
-      if (value[15:0] != 0) fail($sformatf("class %0d HEAD %0d after the TX soft reset", c, value[15:0]));
+      if (value[15:0] != 0)
+        fail($sformatf("class %0d HEAD %0d after the TX soft reset", c, value[15:0]));
       tb_top.sw.csr_read(REG_TXR_BASE + 16'(TXR_STRIDE * c) + TXR_TAIL, value);
-      if (value[15:0] != 0) fail($sformatf("class %0d TAIL %0d after the TX soft reset", c, value[15:0]));
+      if (value[15:0] != 0)
+        fail($sformatf("class %0d TAIL %0d after the TX soft reset", c, value[15:0]));
     end
     tb_top.sw.csr_read(REG_TXC_TAIL, value);
     if (value[15:0] != 0) fail($sformatf("TXC_TAIL %0d after the TX soft reset", value[15:0]));
@@ -1089,16 +1304,22 @@ module tb_tests
         fail($sformatf("record %0d has unknown cookie %0d", i, records[i].cookie));
         continue;
       end
-      if (seen_cookie.exists(int'(records[i].cookie))) fail($sformatf("cookie %0d completed twice", records[i].cookie));
+      if (seen_cookie.exists(int'(records[i].cookie)))
+        fail($sformatf("cookie %0d completed twice", records[i].cookie));
       seen_cookie[int'(records[i].cookie)] = 1;
       if (records[i].status == TX_ST_OK) ok_records++;
-      else fail($sformatf("cookie %0d completed with status %0d", records[i].cookie, records[i].status));
+      else
+        fail($sformatf("cookie %0d completed with status %0d", records[i].cookie, records[i].status
+             ));
     end
     if (tb_top.pcs_tx.frames.size() < ok_records) begin
-      fail($sformatf("%0d OK records but only %0d frames on the wire", ok_records, tb_top.pcs_tx.frames.size()));
+      fail($sformatf(
+           "%0d OK records but only %0d frames on the wire", ok_records, tb_top.pcs_tx.frames.size()
+           ));
     end
-    $display("%s: %0d frames posted, %0d completed before the reset, %0d on the wire, the rest cleared",
-             name, tb_top.sw.posts.size(), records.size(), tb_top.pcs_tx.frames.size());
+    $display(
+        "%s: %0d frames posted, %0d completed before the reset, %0d on the wire, the rest cleared",
+        name, tb_top.sw.posts.size(), records.size(), tb_top.pcs_tx.frames.size());
 
     // Fresh traffic after the reset; the PN model follows the frames that were sent
     foreach (tb_top.sw.posts[i]) begin
@@ -1137,8 +1358,14 @@ module tb_tests
       tb_top.sw.csr_read(REG_SA_PN_L, low);
       tb_top.sw.csr_read(REG_SA_PN_H, high);
       if ({high, low} < secy_model.tx_next_pn[slot]) begin
-        fail($sformatf("SA slot %0d next PN %0h went back from %0h", slot, {high, low},
-                       secy_model.tx_next_pn[slot]));
+        fail($sformatf(
+             "SA slot %0d next PN %0h went back from %0h",
+             slot,
+             {
+               high, low
+             },
+             secy_model.tx_next_pn[slot]
+             ));
       end
       secy_model.tx_next_pn[slot] = {high, low};
     end
@@ -1153,7 +1380,8 @@ module tb_tests
     set_memory_random(1);
     start();
     tb_top.sw.rx_secy_config(VALIDATE_DISABLED, 1'b1, 0);
-    for (int i = 0; i < 60; i++) void'(rx_send_plain(60 + int'($urandom_range(1900)), int'($urandom_range(7)), 0, 1, -1));
+    for (int i = 0; i < 60; i++)
+      void'(rx_send_plain(60 + int'($urandom_range(1900)), int'($urandom_range(7)), 0, 1, -1));
     reset_after = 500 + int'($urandom_range(3000));
     $display("%s: RX soft reset after %0d cycles of traffic", name, reset_after);
     repeat (reset_after) @(posedge clk);
@@ -1167,11 +1395,14 @@ module tb_tests
       logic [15:0] base;
       base = REG_RXR_BASE + 16'(RXR_STRIDE * r);
       tb_top.sw.csr_read(base + RXR_BUF_HEAD, value);
-      if (value[15:0] != 0) fail($sformatf("ring %0d BUF_HEAD %0d after the RX soft reset", r, value[15:0]));
+      if (value[15:0] != 0)
+        fail($sformatf("ring %0d BUF_HEAD %0d after the RX soft reset", r, value[15:0]));
       tb_top.sw.csr_read(base + RXR_BUF_TAIL, value);
-      if (value[15:0] != 0) fail($sformatf("ring %0d BUF_TAIL %0d after the RX soft reset", r, value[15:0]));
+      if (value[15:0] != 0)
+        fail($sformatf("ring %0d BUF_TAIL %0d after the RX soft reset", r, value[15:0]));
       tb_top.sw.csr_read(base + RXR_CPL_TAIL, value);
-      if (value[15:0] != 0) fail($sformatf("ring %0d CPL_TAIL %0d after the RX soft reset", r, value[15:0]));
+      if (value[15:0] != 0)
+        fail($sformatf("ring %0d CPL_TAIL %0d after the RX soft reset", r, value[15:0]));
       // Frames that end after the reset and before buffers are posted again are dropped and
       // counted, so DROPS can only be bounded by the frames still to come
       tb_top.sw.csr_read(base + RXR_DROPS, value);
@@ -1186,7 +1417,10 @@ module tb_tests
       tb_top.sw.csr_write(REG_RXR_BASE + 16'(RXR_STRIDE * r) + RXR_CTRL, 0);
       tb_top.sw.setup_rx_ring(r);
     end
-    for (int i = 0; i < 24; i++) void'(rx_send_plain(60 + int'($urandom_range(1900)), int'($urandom_range(7)), i % 5 == 0, 1, -1));
+    for (int i = 0; i < 24; i++)
+      void'(rx_send_plain(
+          60 + int'($urandom_range(1900)), int'($urandom_range(7)), i % 5 == 0, 1, -1
+      ));
     rx_check_all();
   endtask
 
@@ -1211,7 +1445,12 @@ module tb_tests
     tx_check_all();
     foreach (tb_top.sw.posts[i]) begin
       if (tb_top.sw.posts[i].pn != 64'(i + 1)) begin
-        fail($sformatf("frame %0d of the first run sent with PN %0h, expected %0h", i, tb_top.sw.posts[i].pn, i + 1));
+        fail($sformatf(
+             "frame %0d of the first run sent with PN %0h, expected %0h",
+             i,
+             tb_top.sw.posts[i].pn,
+             i + 1
+             ));
       end
     end
 
@@ -1227,7 +1466,8 @@ module tb_tests
     tb_top.sw.csr_read(REG_SA_PN_L, low);
     tb_top.sw.csr_read(REG_SA_PN_H, high);
     if ({high, low} != 64'(first_count + 1)) begin
-      fail($sformatf("next PN reads %0h after the SA came back, expected %0h", {high, low}, first_count + 1));
+      fail($sformatf(
+           "next PN reads %0h after the SA came back, expected %0h", {high, low}, first_count + 1));
     end
     for (int i = 0; i < 8; i++) begin
       byte unsigned frame[$];
@@ -1238,8 +1478,12 @@ module tb_tests
     tx_check_all();
     foreach (tb_top.sw.posts[i]) begin
       if (i >= first_count && tb_top.sw.posts[i].pn != 64'(i + 1)) begin
-        fail($sformatf("frame %0d after the SA came back sent with PN %0h, expected %0h", i - first_count,
-                       tb_top.sw.posts[i].pn, i + 1));
+        fail($sformatf(
+             "frame %0d after the SA came back sent with PN %0h, expected %0h",
+             i - first_count,
+             tb_top.sw.posts[i].pn,
+             i + 1
+             ));
       end
     end
   endtask
@@ -1288,10 +1532,19 @@ module tb_tests
       repeat (20) @(posedge clk);
     end
     if (!beyond.done) fail("launch seconds 2^33: no completion");
-    else if (beyond.status != TX_ST_DESC_ERROR) fail($sformatf("launch seconds 2^33 completed with status %0d, expected DESC_ERROR", beyond.status));
+    else if (beyond.status != TX_ST_DESC_ERROR)
+      fail($sformatf(
+           "launch seconds 2^33 completed with status %0d, expected DESC_ERROR", beyond.status));
     if (!bad_ns.done) fail("launch nanoseconds 10^9: no completion");
-    else if (bad_ns.status != TX_ST_DESC_ERROR) fail($sformatf("launch nanoseconds 10^9 completed with status %0d, expected DESC_ERROR", bad_ns.status));
-    if (far.done) fail($sformatf("launch seconds 2^33 - 1 completed with status %0d; it must wait for its time", far.status));
+    else if (bad_ns.status != TX_ST_DESC_ERROR)
+      fail($sformatf(
+           "launch nanoseconds 10^9 completed with status %0d, expected DESC_ERROR", bad_ns.status
+           ));
+    if (far.done)
+      fail(
+          $sformatf(
+          "launch seconds 2^33 - 1 completed with status %0d; it must wait for its time", far.status
+          ));
     else $display("%s: launch seconds 2^33 - 1 accepted and waiting", name);
 
     // Plain frames of another class still flow past the waiting one
@@ -1304,14 +1557,18 @@ module tb_tests
     for (int i = 0; i < 400; i++) begin
       int open;
       open = 0;
-      foreach (tb_top.sw.posts[k]) if (tb_top.sw.posts[k].cls == 0 && !tb_top.sw.posts[k].done) open++;
+      foreach (tb_top.sw.posts[k])
+      if (tb_top.sw.posts[k].cls == 0 && !tb_top.sw.posts[k].done) open++;
       if (open == 0) break;
       tb_top.sw.tx_poll();
       repeat (20) @(posedge clk);
     end
     foreach (tb_top.sw.posts[k]) begin
       if (tb_top.sw.posts[k].cls == 0 && !(tb_top.sw.posts[k].done && tb_top.sw.posts[k].status == TX_ST_OK)) begin
-        fail($sformatf("class 0 cookie %0d did not complete OK behind the far launch time", tb_top.sw.posts[k].cookie));
+        fail($sformatf(
+             "class 0 cookie %0d did not complete OK behind the far launch time",
+             tb_top.sw.posts[k].cookie
+             ));
       end
     end
 
@@ -1324,8 +1581,11 @@ module tb_tests
     tb_top.sw.gcl_load(base, 1000, gates, intervals);
     tb_top.sw.csr_write(REG_GCL_COMMIT, 1, AXI_RESP_SLVERR);
     tb_top.sw.csr_read(REG_GCL_STATUS, status);
-    if (!status[GCL_STATUS_ERROR]) fail($sformatf("GCL_STATUS %08h after a commit with base seconds 2^33, ERROR not set", status));
-    if (status[GCL_STATUS_PENDING]) fail($sformatf("GCL_STATUS %08h, a refused commit is pending", status));
+    if (!status[GCL_STATUS_ERROR])
+      fail($sformatf("GCL_STATUS %08h after a commit with base seconds 2^33, ERROR not set", status
+           ));
+    if (status[GCL_STATUS_PENDING])
+      fail($sformatf("GCL_STATUS %08h, a refused commit is pending", status));
     tb_top.sw.csr_read(REG_IRQ_SYS_CAUSE, cause);
     if (!cause[2]) fail($sformatf("IRQ_SYS_CAUSE %08h, gate-list error bit not set", cause));
     tb_top.sw.csr_write(REG_GCL_STATUS, 1 << GCL_STATUS_ERROR);
@@ -1333,7 +1593,8 @@ module tb_tests
     tb_top.sw.gcl_load(base, 1000, gates, intervals);
     tb_top.sw.csr_write(REG_GCL_COMMIT, 1);
     tb_top.sw.csr_read(REG_GCL_STATUS, status);
-    if (status[GCL_STATUS_ERROR]) fail($sformatf("GCL_STATUS %08h after a commit with base seconds 2^33 - 1", status));
+    if (status[GCL_STATUS_ERROR])
+      fail($sformatf("GCL_STATUS %08h after a commit with base seconds 2^33 - 1", status));
   endtask
 
   // Ring 3 without buffers drops its frames while the other rings keep receiving
@@ -1367,7 +1628,8 @@ module tb_tests
     end
     rx_check_all();
     tb_top.sw.csr_read(REG_RXR_BASE + 16'(RXR_STRIDE * 3) + RXR_DROPS, drops);
-    if (drops != 32'(starved)) fail($sformatf("ring 3 DROPS %0d, %0d frames sent to it", drops, starved));
+    if (drops != 32'(starved))
+      fail($sformatf("ring 3 DROPS %0d, %0d frames sent to it", drops, starved));
     for (int r = 0; r < 3; r++) begin
       tb_top.sw.csr_read(REG_RXR_BASE + 16'(RXR_STRIDE * r) + RXR_DROPS, drops);
       if (drops != 0) fail($sformatf("ring %0d DROPS %0d", r, drops));
@@ -1396,10 +1658,16 @@ module tb_tests
     tb_top.sw.gather_next = region + 40'h0001_0000;
     tx_random_frames(16, 60, 1500, 1'b0);
     tx_check_all(1'b0);
-    if (bad.status != TX_ST_BUS_ERROR) fail($sformatf("cookie %0d completed with status %0d, expected BUS_ERROR", bad.cookie, bad.status));
+    if (bad.status != TX_ST_BUS_ERROR)
+      fail($sformatf(
+           "cookie %0d completed with status %0d, expected BUS_ERROR", bad.cookie, bad.status));
     foreach (tb_top.sw.posts[i]) begin
       if (tb_top.sw.posts[i] != bad && tb_top.sw.posts[i].status != TX_ST_OK) begin
-        fail($sformatf("cookie %0d completed with status %0d", tb_top.sw.posts[i].cookie, tb_top.sw.posts[i].status));
+        fail($sformatf(
+             "cookie %0d completed with status %0d",
+             tb_top.sw.posts[i].cookie,
+             tb_top.sw.posts[i].status
+             ));
       end
     end
     tb_top.sw.csr_read(REG_IRQ_TX_CAUSE, cause);
@@ -1457,7 +1725,7 @@ module tb_tests
     selected = test;
     // Wait for one edge, so every test process waits on the event
     @(posedge clk);
-    -> start_test;
+    ->start_test;
     @(posedge clk);
     if (!started) begin
       fail($sformatf("unknown test %s", test));
@@ -1471,8 +1739,8 @@ module tb_tests
     if (run_tx_post_check) post_run_check();
     total = errors + tb_top.sw.errors + tb_top.csr.errors + tb_top.mem.protocol_errors
           + tb_top.pcs_tx.error_count + tb_top.pcs_tx.valid_pattern_errors;
-    $display("%s: %0d transmit and %0d receive frames checked, %0d errors", name, tx_frames_checked,
-             rx_frames_checked, total);
+    $display("%s: %0d transmit and %0d receive frames checked, %0d errors", name,
+             tx_frames_checked, rx_frames_checked, total);
     if (total == 0) $display("TEST PASSED %s", name);
     else $fatal(1, "TEST FAILED %s", name);
     $finish;
@@ -1483,9 +1751,14 @@ module tb_tests
     string command;
     int status;
     tb_top.sw.write_tx_expect({tb_top.out_dir, "/tx_expect.txt"});
-    command = $sformatf("%s %s/tx_check.py --pcap %s/tx.pcap --expect %s/tx_expect.txt --out %s",
-                        tb_top.python, tb_top.py_dir, tb_top.out_dir, tb_top.out_dir,
-                        tb_top.out_dir);
+    command = $sformatf(
+        "%s %s/tx_check.py --pcap %s/tx.pcap --expect %s/tx_expect.txt --out %s",
+        tb_top.python,
+        tb_top.py_dir,
+        tb_top.out_dir,
+        tb_top.out_dir,
+        tb_top.out_dir
+    );
     $display("%s: running %s", name, command);
     status = $system(command);
     if (status != 0) fail($sformatf("post-run check exited with %0d", status));

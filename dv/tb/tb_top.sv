@@ -8,8 +8,8 @@ module tb_top;
   import tb_pkg::*;
 
   // Clock, reset and cycle count
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
   longint cycle = -1;
   longint max_cycles = 3_000_000;
 
@@ -27,15 +27,16 @@ module tb_top;
   longint edges;
   always @(posedge clk) begin
     edges <= edges + 1;
-    if (edges > max_cycles) $fatal(1, "watchdog: test %s ran past %0d cycles", test_name, max_cycles);
+    if (edges > max_cycles)
+      $fatal(1, "watchdog: test %s ran past %0d cycles", test_name, max_cycles);
   end
 
   // DUT ports
-  logic [AXI_ID_W-1:0]   m_axi_awid;
+  logic [  AXI_ID_W-1:0] m_axi_awid;
   logic [AXI_ADDR_W-1:0] m_axi_awaddr;
-  logic [AXI_LEN_W-1:0]  m_axi_awlen;
-  logic [2:0]            m_axi_awsize;
-  logic [1:0]            m_axi_awburst;
+  logic [ AXI_LEN_W-1:0] m_axi_awlen;
+  logic [           2:0] m_axi_awsize;
+  logic [           1:0] m_axi_awburst;
   logic                  m_axi_awvalid;
   logic                  m_axi_awready;
   logic [AXI_DATA_W-1:0] m_axi_wdata;
@@ -43,20 +44,20 @@ module tb_top;
   logic                  m_axi_wlast;
   logic                  m_axi_wvalid;
   logic                  m_axi_wready;
-  logic [AXI_ID_W-1:0]   m_axi_bid;
-  logic [1:0]            m_axi_bresp;
+  logic [  AXI_ID_W-1:0] m_axi_bid;
+  logic [           1:0] m_axi_bresp;
   logic                  m_axi_bvalid;
   logic                  m_axi_bready;
-  logic [AXI_ID_W-1:0]   m_axi_arid;
+  logic [  AXI_ID_W-1:0] m_axi_arid;
   logic [AXI_ADDR_W-1:0] m_axi_araddr;
-  logic [AXI_LEN_W-1:0]  m_axi_arlen;
-  logic [2:0]            m_axi_arsize;
-  logic [1:0]            m_axi_arburst;
+  logic [ AXI_LEN_W-1:0] m_axi_arlen;
+  logic [           2:0] m_axi_arsize;
+  logic [           1:0] m_axi_arburst;
   logic                  m_axi_arvalid;
   logic                  m_axi_arready;
-  logic [AXI_ID_W-1:0]   m_axi_rid;
+  logic [  AXI_ID_W-1:0] m_axi_rid;
   logic [AXI_DATA_W-1:0] m_axi_rdata;
-  logic [1:0]            m_axi_rresp;
+  logic [           1:0] m_axi_rresp;
   logic                  m_axi_rlast;
   logic                  m_axi_rvalid;
   logic                  m_axi_rready;
@@ -64,28 +65,28 @@ module tb_top;
   logic                  s_axil_awvalid;
   logic                  s_axil_awready;
   logic [CSR_DATA_W-1:0] s_axil_wdata;
-  logic [3:0]            s_axil_wstrb;
+  logic [           3:0] s_axil_wstrb;
   logic                  s_axil_wvalid;
   logic                  s_axil_wready;
-  logic [1:0]            s_axil_bresp;
+  logic [           1:0] s_axil_bresp;
   logic                  s_axil_bvalid;
   logic                  s_axil_bready;
   logic [CSR_ADDR_W-1:0] s_axil_araddr;
   logic                  s_axil_arvalid;
   logic                  s_axil_arready;
   logic [CSR_DATA_W-1:0] s_axil_rdata;
-  logic [1:0]            s_axil_rresp;
+  logic [           1:0] s_axil_rresp;
   logic                  s_axil_rvalid;
   logic                  s_axil_rready;
-  logic [63:0]           xgmii_txd;
-  logic [7:0]            xgmii_txc;
+  logic [          63:0] xgmii_txd;
+  logic [           7:0] xgmii_txc;
   logic                  xgmii_tx_valid;
-  logic [63:0]           xgmii_rxd;
-  logic [7:0]            xgmii_rxc;
+  logic [          63:0] xgmii_rxd;
+  logic [           7:0] xgmii_rxc;
   logic                  xgmii_rx_valid;
-  logic [1:0]            capture_in;
+  logic [           1:0] capture_in;
   logic                  pps_out;
-  logic [1:0]            periodic_out;
+  logic [           1:0] periodic_out;
   logic                  irq_tx;
   logic                  irq_rx;
   logic                  irq_sys;
@@ -119,143 +120,143 @@ module tb_top;
   end
 
   ul_top dut (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .m_axi_awid    (m_axi_awid),
-    .m_axi_awaddr  (m_axi_awaddr),
-    .m_axi_awlen   (m_axi_awlen),
-    .m_axi_awsize  (m_axi_awsize),
-    .m_axi_awburst (m_axi_awburst),
-    .m_axi_awvalid (m_axi_awvalid),
-    .m_axi_awready (m_axi_awready),
-    .m_axi_wdata   (m_axi_wdata),
-    .m_axi_wstrb   (m_axi_wstrb),
-    .m_axi_wlast   (m_axi_wlast),
-    .m_axi_wvalid  (m_axi_wvalid),
-    .m_axi_wready  (m_axi_wready),
-    .m_axi_bid     (m_axi_bid),
-    .m_axi_bresp   (m_axi_bresp),
-    .m_axi_bvalid  (m_axi_bvalid),
-    .m_axi_bready  (m_axi_bready),
-    .m_axi_arid    (m_axi_arid),
-    .m_axi_araddr  (m_axi_araddr),
-    .m_axi_arlen   (m_axi_arlen),
-    .m_axi_arsize  (m_axi_arsize),
-    .m_axi_arburst (m_axi_arburst),
-    .m_axi_arvalid (m_axi_arvalid),
-    .m_axi_arready (m_axi_arready),
-    .m_axi_rid     (m_axi_rid),
-    .m_axi_rdata   (m_axi_rdata),
-    .m_axi_rresp   (m_axi_rresp),
-    .m_axi_rlast   (m_axi_rlast),
-    .m_axi_rvalid  (m_axi_rvalid),
-    .m_axi_rready  (m_axi_rready),
-    .s_axil_awaddr (s_axil_awaddr),
-    .s_axil_awvalid(s_axil_awvalid),
-    .s_axil_awready(s_axil_awready),
-    .s_axil_wdata  (s_axil_wdata),
-    .s_axil_wstrb  (s_axil_wstrb),
-    .s_axil_wvalid (s_axil_wvalid),
-    .s_axil_wready (s_axil_wready),
-    .s_axil_bresp  (s_axil_bresp),
-    .s_axil_bvalid (s_axil_bvalid),
-    .s_axil_bready (s_axil_bready),
-    .s_axil_araddr (s_axil_araddr),
-    .s_axil_arvalid(s_axil_arvalid),
-    .s_axil_arready(s_axil_arready),
-    .s_axil_rdata  (s_axil_rdata),
-    .s_axil_rresp  (s_axil_rresp),
-    .s_axil_rvalid (s_axil_rvalid),
-    .s_axil_rready (s_axil_rready),
-    .xgmii_txd     (xgmii_txd),
-    .xgmii_txc     (xgmii_txc),
-    .xgmii_tx_valid(xgmii_tx_valid),
-    .xgmii_rxd     (xgmii_rxd),
-    .xgmii_rxc     (xgmii_rxc),
-    .xgmii_rx_valid(xgmii_rx_valid),
-    .capture_in    (capture_in),
-    .pps_out       (pps_out),
-    .periodic_out  (periodic_out),
-    .irq_tx        (irq_tx),
-    .irq_rx        (irq_rx),
-    .irq_sys       (irq_sys)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .m_axi_awid    (m_axi_awid),
+      .m_axi_awaddr  (m_axi_awaddr),
+      .m_axi_awlen   (m_axi_awlen),
+      .m_axi_awsize  (m_axi_awsize),
+      .m_axi_awburst (m_axi_awburst),
+      .m_axi_awvalid (m_axi_awvalid),
+      .m_axi_awready (m_axi_awready),
+      .m_axi_wdata   (m_axi_wdata),
+      .m_axi_wstrb   (m_axi_wstrb),
+      .m_axi_wlast   (m_axi_wlast),
+      .m_axi_wvalid  (m_axi_wvalid),
+      .m_axi_wready  (m_axi_wready),
+      .m_axi_bid     (m_axi_bid),
+      .m_axi_bresp   (m_axi_bresp),
+      .m_axi_bvalid  (m_axi_bvalid),
+      .m_axi_bready  (m_axi_bready),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_arsize  (m_axi_arsize),
+      .m_axi_arburst (m_axi_arburst),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_rid     (m_axi_rid),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .xgmii_txd     (xgmii_txd),
+      .xgmii_txc     (xgmii_txc),
+      .xgmii_tx_valid(xgmii_tx_valid),
+      .xgmii_rxd     (xgmii_rxd),
+      .xgmii_rxc     (xgmii_rxc),
+      .xgmii_rx_valid(xgmii_rx_valid),
+      .capture_in    (capture_in),
+      .pps_out       (pps_out),
+      .periodic_out  (periodic_out),
+      .irq_tx        (irq_tx),
+      .irq_rx        (irq_rx),
+      .irq_sys       (irq_sys)
   );
 
   // Bus-functional models
   tb_axi_mem mem (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .cycle  (cycle),
-    .awid   (m_axi_awid),
-    .awaddr (m_axi_awaddr),
-    .awlen  (m_axi_awlen),
-    .awsize (m_axi_awsize),
-    .awburst(m_axi_awburst),
-    .awvalid(m_axi_awvalid),
-    .awready(m_axi_awready),
-    .wdata  (m_axi_wdata),
-    .wstrb  (m_axi_wstrb),
-    .wlast  (m_axi_wlast),
-    .wvalid (m_axi_wvalid),
-    .wready (m_axi_wready),
-    .bid    (m_axi_bid),
-    .bresp  (m_axi_bresp),
-    .bvalid (m_axi_bvalid),
-    .bready (m_axi_bready),
-    .arid   (m_axi_arid),
-    .araddr (m_axi_araddr),
-    .arlen  (m_axi_arlen),
-    .arsize (m_axi_arsize),
-    .arburst(m_axi_arburst),
-    .arvalid(m_axi_arvalid),
-    .arready(m_axi_arready),
-    .rid    (m_axi_rid),
-    .rdata  (m_axi_rdata),
-    .rresp  (m_axi_rresp),
-    .rlast  (m_axi_rlast),
-    .rvalid (m_axi_rvalid),
-    .rready (m_axi_rready)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cycle  (cycle),
+      .awid   (m_axi_awid),
+      .awaddr (m_axi_awaddr),
+      .awlen  (m_axi_awlen),
+      .awsize (m_axi_awsize),
+      .awburst(m_axi_awburst),
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .wdata  (m_axi_wdata),
+      .wstrb  (m_axi_wstrb),
+      .wlast  (m_axi_wlast),
+      .wvalid (m_axi_wvalid),
+      .wready (m_axi_wready),
+      .bid    (m_axi_bid),
+      .bresp  (m_axi_bresp),
+      .bvalid (m_axi_bvalid),
+      .bready (m_axi_bready),
+      .arid   (m_axi_arid),
+      .araddr (m_axi_araddr),
+      .arlen  (m_axi_arlen),
+      .arsize (m_axi_arsize),
+      .arburst(m_axi_arburst),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .rid    (m_axi_rid),
+      .rdata  (m_axi_rdata),
+      .rresp  (m_axi_rresp),
+      .rlast  (m_axi_rlast),
+      .rvalid (m_axi_rvalid),
+      .rready (m_axi_rready)
   );
 
   tb_axil_mgr csr (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .cycle  (cycle),
-    .awaddr (s_axil_awaddr),
-    .awvalid(s_axil_awvalid),
-    .awready(s_axil_awready),
-    .wdata  (s_axil_wdata),
-    .wstrb  (s_axil_wstrb),
-    .wvalid (s_axil_wvalid),
-    .wready (s_axil_wready),
-    .bresp  (s_axil_bresp),
-    .bvalid (s_axil_bvalid),
-    .bready (s_axil_bready),
-    .araddr (s_axil_araddr),
-    .arvalid(s_axil_arvalid),
-    .arready(s_axil_arready),
-    .rdata  (s_axil_rdata),
-    .rresp  (s_axil_rresp),
-    .rvalid (s_axil_rvalid),
-    .rready (s_axil_rready)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cycle  (cycle),
+      .awaddr (s_axil_awaddr),
+      .awvalid(s_axil_awvalid),
+      .awready(s_axil_awready),
+      .wdata  (s_axil_wdata),
+      .wstrb  (s_axil_wstrb),
+      .wvalid (s_axil_wvalid),
+      .wready (s_axil_wready),
+      .bresp  (s_axil_bresp),
+      .bvalid (s_axil_bvalid),
+      .bready (s_axil_bready),
+      .araddr (s_axil_araddr),
+      .arvalid(s_axil_arvalid),
+      .arready(s_axil_arready),
+      .rdata  (s_axil_rdata),
+      .rresp  (s_axil_rresp),
+      .rvalid (s_axil_rvalid),
+      .rready (s_axil_rready)
   );
 
   tb_pcs_tx_mon pcs_tx (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .cycle   (cycle),
-    .txd     (xgmii_txd),
-    .txc     (xgmii_txc),
-    .tx_valid(xgmii_tx_valid)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cycle   (cycle),
+      .txd     (xgmii_txd),
+      .txc     (xgmii_txc),
+      .tx_valid(xgmii_tx_valid)
   );
 
   tb_pcs_rx_drv pcs_rx (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .cycle   (cycle),
-    .rxd     (xgmii_rxd),
-    .rxc     (xgmii_rxc),
-    .rx_valid(xgmii_rx_valid)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cycle   (cycle),
+      .rxd     (xgmii_rxd),
+      .rxc     (xgmii_rxc),
+      .rx_valid(xgmii_rx_valid)
   );
 
   tb_sw sw (.clk(clk));

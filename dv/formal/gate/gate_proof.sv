@@ -148,16 +148,16 @@ module gate_proof
 
   // Remember what the verdict of each cycle was taken from
   always_ff @(posedge clk) begin
-    ahead_history[0] <= ahead;
-    open_history[0]  <= gate_open[watched];
-    close_history[0] <= close_ns[watched];
+    ahead_history[0]   <= ahead;
+    open_history[0]    <= gate_open[watched];
+    close_history[0]   <= close_ns[watched];
     opening_history[0] <= open_ns[watched];
-    threshold_last   <= threshold[watched];
-    off_mid_last     <= off_mid;
-    off_hi_last      <= off_hi;
+    threshold_last     <= threshold[watched];
+    off_mid_last       <= off_mid;
+    off_hi_last        <= off_hi;
     for (int a = 1; a < AGES; a++) begin
       ahead_history[a] <= ahead_history[a-1];
-      open_history[a]  <= open_history[a-1];
+      open_history[a] <= open_history[a-1];
       close_history[a] <= close_history[a-1];
       opening_history[a] <= opening_history[a-1];
     end

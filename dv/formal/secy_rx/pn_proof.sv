@@ -1,11 +1,11 @@
 // PN recovery and replay decision against reference expressions
 
 module pn_proof (
-  input logic [63:0] next_pn,
-  input logic [31:0] replay_window,
-  input logic        replay_protect,
-  input logic        xpn,
-  input logic [31:0] wire_pn
+    input logic [63:0] next_pn,
+    input logic [31:0] replay_window,
+    input logic        replay_protect,
+    input logic        xpn,
+    input logic [31:0] wire_pn
 );
 
   logic [63:0] lowest_pn;
@@ -13,14 +13,14 @@ module pn_proof (
   logic        late;
 
   ul_secy_rx_pn dut (
-    .next_pn        (next_pn),
-    .replay_window  (replay_window),
-    .replay_protect (replay_protect),
-    .xpn            (xpn),
-    .wire_pn        (wire_pn),
-    .lowest_pn      (lowest_pn),
-    .full_pn        (full_pn),
-    .late           (late)
+      .next_pn       (next_pn),
+      .replay_window (replay_window),
+      .replay_protect(replay_protect),
+      .xpn           (xpn),
+      .wire_pn       (wire_pn),
+      .lowest_pn     (lowest_pn),
+      .full_pn       (full_pn),
+      .late          (late)
   );
 
   // Reference: the lowest acceptable PN in 66 bits, never below 1

@@ -21,11 +21,11 @@ module tb_csr;
   } access_e;
 
   typedef struct {
-    logic [15:0] addr;
-    logic [31:0] reset;
-    access_e     access;
-    logic [31:0] mask;
-    string       name;
+    logic [15:0]     addr;
+    logic [31:0]     reset;
+    access_e access;
+    logic [31:0]     mask;
+    string           name;
   } reg_entry_t;
 
   // Clock, reset and bus
@@ -35,53 +35,53 @@ module tb_csr;
   logic                  awvalid;
   logic                  awready;
   logic [CSR_DATA_W-1:0] wdata;
-  logic [3:0]            wstrb;
+  logic [           3:0] wstrb;
   logic                  wvalid;
   logic                  wready;
-  logic [1:0]            bresp;
+  logic [           1:0] bresp;
   logic                  bvalid;
   logic                  bready;
   logic [CSR_ADDR_W-1:0] araddr;
   logic                  arvalid;
   logic                  arready;
   logic [CSR_DATA_W-1:0] rdata;
-  logic [1:0]            rresp;
+  logic [           1:0] rresp;
   logic                  rvalid;
   logic                  rready;
   logic                  irq_tx;
   logic                  irq_rx;
   logic                  irq_sys;
 
-  ul_cfg_if   cfg ();
-  ul_time_if  time_bus ();
+  ul_cfg_if cfg ();
+  ul_time_if time_bus ();
   ul_keyrd_if key_port ();
 
   ul_csr u_dut (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .s_axil_awaddr (awaddr),
-    .s_axil_awvalid(awvalid),
-    .s_axil_awready(awready),
-    .s_axil_wdata  (wdata),
-    .s_axil_wstrb  (wstrb),
-    .s_axil_wvalid (wvalid),
-    .s_axil_wready (wready),
-    .s_axil_bresp  (bresp),
-    .s_axil_bvalid (bvalid),
-    .s_axil_bready (bready),
-    .s_axil_araddr (araddr),
-    .s_axil_arvalid(arvalid),
-    .s_axil_arready(arready),
-    .s_axil_rdata  (rdata),
-    .s_axil_rresp  (rresp),
-    .s_axil_rvalid (rvalid),
-    .s_axil_rready (rready),
-    .cfg           (cfg.csr),
-    .time_bus      (time_bus.user),
-    .key_port      (key_port.store),
-    .irq_tx        (irq_tx),
-    .irq_rx        (irq_rx),
-    .irq_sys       (irq_sys)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awaddr (awaddr),
+      .s_axil_awvalid(awvalid),
+      .s_axil_awready(awready),
+      .s_axil_wdata  (wdata),
+      .s_axil_wstrb  (wstrb),
+      .s_axil_wvalid (wvalid),
+      .s_axil_wready (wready),
+      .s_axil_bresp  (bresp),
+      .s_axil_bvalid (bvalid),
+      .s_axil_bready (bready),
+      .s_axil_araddr (araddr),
+      .s_axil_arvalid(arvalid),
+      .s_axil_arready(arready),
+      .s_axil_rdata  (rdata),
+      .s_axil_rresp  (rresp),
+      .s_axil_rvalid (rvalid),
+      .s_axil_rready (rready),
+      .cfg           (cfg.csr),
+      .time_bus      (time_bus.user),
+      .key_port      (key_port.store),
+      .irq_tx        (irq_tx),
+      .irq_rx        (irq_rx),
+      .irq_sys       (irq_sys)
   );
 
   // Test state
@@ -110,7 +110,8 @@ module tb_csr;
     end
   endtask
 
-  task automatic check_value(input string what, input logic [63:0] got, input logic [63:0] expected);
+  task automatic check_value(input string what, input logic [63:0] got,
+                             input logic [63:0] expected);
     if (got !== expected) begin
       errors++;
       $error("%0s: %0s read 0x%0h, expected 0x%0h", test_name, what, got, expected);
@@ -120,8 +121,8 @@ module tb_csr;
   // Models of the units around the register block
 
   // Time now, a free-running clock with a history of recent values
-  ptp_time_t  time_now;
-  ptp_time_t  time_history [TIME_HISTORY];
+  ptp_time_t time_now;
+  ptp_time_t time_history[TIME_HISTORY];
 
   always @(posedge clk) begin
     ptp_time_t next;
@@ -135,7 +136,7 @@ module tb_csr;
       next.sec = time_now.sec + 1'b1;
     end
     time_now <= next;
-    time_history[cycle % TIME_HISTORY] <= time_now;
+    time_history[cycle%TIME_HISTORY] <= time_now;
   end
 
   assign time_bus.now_ptp       = time_now;
@@ -148,11 +149,11 @@ module tb_csr;
   assign time_bus.now_changed   = 1'b0;
 
   // Clock unit: busy from the cycle after an adjustment pulse
-  int unsigned phc_busy_left;
-  int unsigned phc_pulses;
-  logic [4:0]  phc_last_kind;
-  logic [31:0] phc_last_value;
-  longint      phc_busy_fall;
+  int unsigned        phc_busy_left;
+  int unsigned        phc_pulses;
+  logic        [ 4:0] phc_last_kind;
+  logic        [31:0] phc_last_value;
+  longint             phc_busy_fall;
 
   always @(posedge clk) begin
     logic [4:0] kinds;
@@ -160,9 +161,9 @@ module tb_csr;
     if (!rst_n) begin
       phc_busy_left <= 0;
     end else if (kinds != '0) begin
-      phc_busy_left  <= PHC_BUSY_CYCLES;
-      phc_pulses     <= phc_pulses + 1;
-      phc_last_kind  <= kinds;
+      phc_busy_left <= PHC_BUSY_CYCLES;
+      phc_pulses <= phc_pulses + 1;
+      phc_last_kind <= kinds;
       phc_last_value <= cfg.phc_wr_adj ? cfg.phc_adj_ppb : cfg.phc_wr_step ? cfg.phc_step_ns
                         : cfg.phc_wr_slew ? cfg.phc_slew_ns : 32'(cfg.phc_incr[39:32]);
       check($countones(kinds) == 1, "more than one adjustment pulse in a cycle");
@@ -176,37 +177,37 @@ module tb_csr;
   end
 
   assign cfg.phc_busy = (phc_busy_left != 0);
-  ptp_time_t capture_value [2];
+  ptp_time_t capture_value[2];
   assign cfg.phc_capture = capture_value;
 
   // Status inputs driven by the tests
-  logic [RING_IDX_W-1:0] txr_head_in [NUM_CLASSES];
-  logic [RING_IDX_W-1:0] txc_tail_in;
-  logic [RING_IDX_W-1:0] rxb_head_in [RX_RINGS];
-  logic [RING_IDX_W-1:0] rxc_tail_in [RX_RINGS];
-  logic [31:0]           rx_drops_in [RX_RINGS];
-  logic [TX_SAS-1:0]     exhausted_in;
-  logic                  txdma_idle_in;
-  logic                  txsched_idle_in;
-  logic                  txmac_idle_in;
-  logic                  rxdma_idle_in;
-  logic                  gcl_pending_in;
-  logic                  gcl_running_in;
+  logic [ RING_IDX_W-1:0] txr_head_in     [NUM_CLASSES];
+  logic [ RING_IDX_W-1:0] txc_tail_in;
+  logic [ RING_IDX_W-1:0] rxb_head_in     [   RX_RINGS];
+  logic [ RING_IDX_W-1:0] rxc_tail_in     [   RX_RINGS];
+  logic [           31:0] rx_drops_in     [   RX_RINGS];
+  logic [     TX_SAS-1:0] exhausted_in;
+  logic                   txdma_idle_in;
+  logic                   txsched_idle_in;
+  logic                   txmac_idle_in;
+  logic                   rxdma_idle_in;
+  logic                   gcl_pending_in;
+  logic                   gcl_running_in;
   logic [GCL_INDEX_W-1:0] gcl_index_in;
 
-  assign cfg.txr_head      = txr_head_in;
-  assign cfg.txc_tail      = txc_tail_in;
-  assign cfg.rxr_buf_head  = rxb_head_in;
-  assign cfg.rxr_cpl_tail  = rxc_tail_in;
-  assign cfg.rxr_drops     = rx_drops_in;
+  assign cfg.txr_head        = txr_head_in;
+  assign cfg.txc_tail        = txc_tail_in;
+  assign cfg.rxr_buf_head    = rxb_head_in;
+  assign cfg.rxr_cpl_tail    = rxc_tail_in;
+  assign cfg.rxr_drops       = rx_drops_in;
   assign cfg.tx_sa_exhausted = exhausted_in;
-  assign cfg.txdma_idle    = txdma_idle_in;
-  assign cfg.txsched_idle  = txsched_idle_in;
-  assign cfg.txmac_idle    = txmac_idle_in;
-  assign cfg.rxdma_idle    = rxdma_idle_in;
-  assign cfg.gcl_pending   = gcl_pending_in;
-  assign cfg.gcl_running   = gcl_running_in;
-  assign cfg.gcl_rd_index  = gcl_index_in;
+  assign cfg.txdma_idle      = txdma_idle_in;
+  assign cfg.txsched_idle    = txsched_idle_in;
+  assign cfg.txmac_idle      = txmac_idle_in;
+  assign cfg.rxdma_idle      = rxdma_idle_in;
+  assign cfg.gcl_pending     = gcl_pending_in;
+  assign cfg.gcl_running     = gcl_running_in;
+  assign cfg.gcl_rd_index    = gcl_index_in;
 
   // Answer operational list reads as the scheduler does while no list runs
   always_ff @(posedge clk) begin
@@ -232,15 +233,15 @@ module tb_csr;
   // The collision test raises the event in the cycle the bus write takes effect
   logic collide_overrun;
   assign cfg.ev_rx_overrun       = ev_rx_overrun || (collide_overrun && u_dut.acc_start && u_dut.acc_write);
-  assign cfg.ev_pn_exhausted     = ev_pn_exhausted;
-  assign cfg.ev_gcl_cancel       = ev_gcl_cancel;
-  assign cfg.ev_capture[0]       = ev_capture0;
-  assign cfg.ev_capture[1]       = ev_capture1;
-  assign cfg.ev_pps              = ev_pps;
+  assign cfg.ev_pn_exhausted = ev_pn_exhausted;
+  assign cfg.ev_gcl_cancel = ev_gcl_cancel;
+  assign cfg.ev_capture[0] = ev_capture0;
+  assign cfg.ev_capture[1] = ev_capture1;
+  assign cfg.ev_pps = ev_pps;
 
   // Packet number state of the SecY units, loaded only by the init pulses
-  logic [63:0] tx_next_pn [TX_SAS];
-  logic [63:0] rx_next_pn [RX_SAS];
+  logic [63:0] tx_next_pn[TX_SAS];
+  logic [63:0] rx_next_pn[RX_SAS];
   int unsigned pn_init_count;
   logic [KEY_SLOT_W-1:0] pn_init_last_slot;
 
@@ -250,8 +251,9 @@ module tb_csr;
       tx_next_pn[cfg.pn_init_slot[4:0]] <= cfg.pn_init_value;
     end
     if (rst_n && cfg.rx_pn_init) begin
-      check(cfg.pn_init_slot >= RX_SLOT_BASE && cfg.pn_init_slot < KEY_SLOTS, "RX PN load outside the receive slots");
-      rx_next_pn[6'(cfg.pn_init_slot - RX_SLOT_BASE)] <= cfg.pn_init_value;
+      check(cfg.pn_init_slot >= RX_SLOT_BASE && cfg.pn_init_slot < KEY_SLOTS,
+            "RX PN load outside the receive slots");
+      rx_next_pn[6'(cfg.pn_init_slot-RX_SLOT_BASE)] <= cfg.pn_init_value;
     end
     if (rst_n && (cfg.tx_pn_init || cfg.rx_pn_init)) begin
       pn_init_count     <= pn_init_count + 1;
@@ -268,11 +270,11 @@ module tb_csr;
     return {20'hC0FFE, index, ~20'h0BEEF ^ 20'(index), index};
   endfunction
 
-  int unsigned cnt_delay;
-  logic [11:0] cnt_addr_seen;
-  logic        cnt_answer;
-  int unsigned cnt_requests;
-  longint      sweep_cycles_seen;
+  int unsigned        cnt_delay;
+  logic        [11:0] cnt_addr_seen;
+  logic               cnt_answer;
+  int unsigned        cnt_requests;
+  longint             sweep_cycles_seen;
 
   always @(posedge clk) begin
     cnt_answer <= 1'b0;
@@ -298,7 +300,7 @@ module tb_csr;
 
   // Transmit counter memory, answers after two cycles
   logic [11:0] cnt_tx_addr_seen;
-  logic [1:0]  cnt_tx_answer;
+  logic [ 1:0] cnt_tx_answer;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -308,8 +310,9 @@ module tb_csr;
       if (cfg.cnt_tx_rd_en) begin
         check(!cfg.sweep_busy, "transmit counter read issued during the sweep");
         check(!cfg.cnt_rd_en, "counter read sent to both memories");
-        check(cfg.cnt_rd_addr >= 12'(CNT_TX_FIRST) && cfg.cnt_rd_addr < 12'(CNT_TX_FIRST + CNT_TX_ROWS),
-              "transmit counter read outside the transmit rows");
+        check(
+            cfg.cnt_rd_addr >= 12'(CNT_TX_FIRST) && cfg.cnt_rd_addr < 12'(CNT_TX_FIRST + CNT_TX_ROWS),
+            "transmit counter read outside the transmit rows");
         cnt_tx_addr_seen <= cfg.cnt_rd_addr;
       end
       if (cfg.cnt_rd_en) begin
@@ -331,10 +334,10 @@ module tb_csr;
   end
 
   // Engine side of the key store port: write grants and H answers
-  logic                  hold_key_engine;
-  logic [KEY_SLOT_W-1:0] hreq_slot_held;
-  int unsigned           hresp_delay;
-  logic [127:0]          h_for_slot [KEY_SLOTS];
+  logic                         hold_key_engine;
+  logic        [KEY_SLOT_W-1:0] hreq_slot_held;
+  int unsigned                  hresp_delay;
+  logic        [         127:0] h_for_slot      [KEY_SLOTS];
 
   function automatic logic [127:0] h_value(logic [KEY_SLOT_W-1:0] slot);
     return {32'h4841_5348, 25'h0, slot, 64'h0123_4567_89AB_CDEF ^ {57'h0, slot}};
@@ -389,8 +392,8 @@ module tb_csr;
     while ($urandom_range(0, 99) < percent) @(posedge clk);
   endtask
 
-  task automatic axil_write(input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strobes,
-                            output logic [1:0] resp);
+  task automatic axil_write(input logic [15:0] addr, input logic [31:0] data,
+                            input logic [3:0] strobes, output logic [1:0] resp);
     fork
       begin
         random_wait(stall_percent);
@@ -418,7 +421,8 @@ module tb_csr;
     bready <= 1'b0;
   endtask
 
-  task automatic axil_read(input logic [15:0] addr, output logic [31:0] data, output logic [1:0] resp);
+  task automatic axil_read(input logic [15:0] addr, output logic [31:0] data,
+                           output logic [1:0] resp);
     random_wait(stall_percent);
     araddr  <= addr;
     arvalid <= 1'b1;
@@ -443,12 +447,14 @@ module tb_csr;
     end
   endtask
 
-  task automatic write_expect(input logic [15:0] addr, input logic [31:0] data, input logic [1:0] expected);
+  task automatic write_expect(input logic [15:0] addr, input logic [31:0] data,
+                              input logic [1:0] expected);
     logic [1:0] resp;
     axil_write(addr, data, 4'hF, resp);
     if (resp !== expected) begin
       errors++;
-      $error("%0s: write 0x%08h to 0x%04h answered %0d, expected %0d", test_name, data, addr, resp, expected);
+      $error("%0s: write 0x%08h to 0x%04h answered %0d, expected %0d", test_name, data, addr, resp,
+             expected);
     end
   endtask
 
@@ -461,7 +467,8 @@ module tb_csr;
     end
   endtask
 
-  task automatic read_expect(input logic [15:0] addr, input logic [31:0] expected, input string what);
+  task automatic read_expect(input logic [15:0] addr, input logic [31:0] expected,
+                             input string what);
     logic [31:0] data;
     read_reg(addr, data);
     check_value($sformatf("%0s (0x%04h)", what, addr), data, expected);
@@ -488,24 +495,24 @@ module tb_csr;
       rxc_tail_in[r] = '0;
       rx_drops_in[r] = '0;
     end
-    txc_tail_in      = '0;
-    exhausted_in     = '0;
-    txdma_idle_in    = 1'b1;
-    txsched_idle_in  = 1'b1;
-    txmac_idle_in    = 1'b1;
-    rxdma_idle_in    = 1'b1;
-    gcl_pending_in   = 1'b0;
-    gcl_running_in   = 1'b0;
-    gcl_index_in     = '0;
-    time_now         = '{sec: 48'h0012_3456_789A, ns: 30'd999_999_000, frac: 32'h0};
+    txc_tail_in = '0;
+    exhausted_in = '0;
+    txdma_idle_in = 1'b1;
+    txsched_idle_in = 1'b1;
+    txmac_idle_in = 1'b1;
+    rxdma_idle_in = 1'b1;
+    gcl_pending_in = 1'b0;
+    gcl_running_in = 1'b0;
+    gcl_index_in = '0;
+    time_now = '{sec: 48'h0012_3456_789A, ns: 30'd999_999_000, frac: 32'h0};
     capture_value[0] = '{sec: 48'h0000_1111_2222, ns: 30'd123_456_789, frac: 32'h0};
     capture_value[1] = '{sec: 48'h0000_3333_4444, ns: 30'd987_654_321, frac: 32'h0};
     {ev_tx_cpl, ev_tx_bus_error, ev_tx_cpl_ring_full} = '0;
     {ev_rx_cpl, ev_rx_bus_error, ev_rx_no_buffer, ev_rx_overrun} = '0;
     {ev_pn_exhausted, ev_gcl_cancel, ev_capture0, ev_capture1, ev_pps} = '0;
     counters_present = 1'b1;
-    collide_overrun  = 1'b0;
-    hold_key_engine  = 1'b0;
+    collide_overrun = 1'b0;
+    hold_key_engine = 1'b0;
     for (int k = 0; k < TX_SAS; k++) tx_next_pn[k] = 64'hDEAD_0000_0000_0000 | 64'(k);
     for (int k = 0; k < RX_SAS; k++) rx_next_pn[k] = 64'hBEEF_0000_0000_0000 | 64'(k);
   endtask
@@ -530,17 +537,18 @@ module tb_csr;
   endfunction
 
   // Write a RW register and follow its value, refused writes included
-  task automatic write_follow(input reg_entry_t entry, input logic [31:0] data, input logic [3:0] strobes,
-                              inout logic [31:0] value);
+  task automatic write_follow(input reg_entry_t entry, input logic [31:0] data,
+                              input logic [3:0] strobes, inout logic [31:0] value);
     logic [31:0] merged;
-    logic [1:0]  resp;
-    logic [1:0]  expected;
+    logic [ 1:0] resp;
+    logic [ 1:0] expected;
     for (int b = 0; b < 4; b++) begin
       merged[8*b+:8] = strobes[b] ? data[8*b+:8] : value[8*b+:8];
     end
     expected = limit_refused(entry.addr, merged) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
     axil_write(entry.addr, data, strobes, resp);
-    check_value($sformatf("%0s write 0x%08h strobes %04b response", entry.name, data, strobes), resp, expected);
+    check_value($sformatf("%0s write 0x%08h strobes %04b response", entry.name, data, strobes),
+                resp, expected);
     if (expected == AXI_RESP_OKAY) value = merged;
   endtask
 
@@ -548,8 +556,8 @@ module tb_csr;
 
   reg_entry_t regs[$];
 
-  function automatic void add(input logic [15:0] addr, input logic [31:0] reset, input access_e access,
-                              input logic [31:0] mask, input string name);
+  function automatic void add(input logic [15:0] addr, input logic [31:0] reset,
+                              input access_e access, input logic [31:0] mask, input string name);
     reg_entry_t entry;
     entry.addr   = addr;
     entry.reset  = reset;
@@ -664,7 +672,8 @@ module tb_csr;
     add(16'h0840, 32'h0, ACC_RO, '0, "GCL_OPER_LEN");
     for (int n = 0; n < GCL_ENTRIES; n += 37) begin
       add(16'h1000 + 16'(8 * n), 32'h0, ACC_RW, 32'h0000_00FF, $sformatf("GCL_ADMIN_GATES_%0d", n));
-      add(16'h1004 + 16'(8 * n), 32'h0, ACC_RW, 32'hFFFF_FFFF, $sformatf("GCL_ADMIN_INTERVAL_%0d", n));
+      add(16'h1004 + 16'(8 * n), 32'h0, ACC_RW, 32'hFFFF_FFFF, $sformatf("GCL_ADMIN_INTERVAL_%0d", n
+          ));
       add(16'h1400 + 16'(8 * n), 32'h0, ACC_RO, '0, $sformatf("GCL_OPER_GATES_%0d", n));
       add(16'h1404 + 16'(8 * n), 32'h0, ACC_RO, '0, $sformatf("GCL_OPER_INTERVAL_%0d", n));
     end
@@ -704,17 +713,42 @@ module tb_csr;
   endfunction
 
   // Addresses that must answer DECERR
-  logic [15:0] holes[$] = '{16'h001C, 16'h0038, 16'h00FC, 16'h014C, 16'h015C, 16'h0174,
-                            16'h0194, 16'h01FC, 16'h0218, 16'h021C, 16'h0318, 16'h0430, 16'h043C,
-                            16'h050C, 16'h0604, 16'h0630, 16'h0824, 16'h0844, 16'h0FFC, 16'h1800,
-                            16'h200C, 16'h2180, 16'h220C, 16'h2414, 16'h254C, 16'h3FFC, 16'hC000,
-                            16'hFFFC};
+  logic [15:0] holes[$] = '{
+      16'h001C,
+      16'h0038,
+      16'h00FC,
+      16'h014C,
+      16'h015C,
+      16'h0174,
+      16'h0194,
+      16'h01FC,
+      16'h0218,
+      16'h021C,
+      16'h0318,
+      16'h0430,
+      16'h043C,
+      16'h050C,
+      16'h0604,
+      16'h0630,
+      16'h0824,
+      16'h0844,
+      16'h0FFC,
+      16'h1800,
+      16'h200C,
+      16'h2180,
+      16'h220C,
+      16'h2414,
+      16'h254C,
+      16'h3FFC,
+      16'hC000,
+      16'hFFFC
+  };
 
   // Tests
 
   task automatic test_reset_values();
     logic [31:0] data;
-    logic [1:0]  resp;
+    logic [ 1:0] resp;
     build_table();
     $display("[%0d] reading %0d registers after reset", cycle, regs.size());
     wait_sweep();
@@ -724,7 +758,8 @@ module tb_csr;
     read_reg(16'h0018, data);
     check(data != 0, "SWEEP_CYCLES reads zero");
     check_value("SWEEP_CYCLES against the measured sweep", data, 64'(sweep_cycles_seen));
-    $display("[%0d] sweep lasted %0d cycles, SWEEP_CYCLES reads %0d", cycle, sweep_cycles_seen, data);
+    $display("[%0d] sweep lasted %0d cycles, SWEEP_CYCLES reads %0d", cycle, sweep_cycles_seen,
+             data);
     read_expect(16'h2544, 32'h0000_0000, "SA_PN_L of slot 0");
     read_expect(16'h2548, 32'hDEAD_0000, "SA_PN_H of slot 0");
     $display("[%0d] checking DECERR on %0d unmapped addresses", cycle, holes.size());
@@ -763,7 +798,8 @@ module tb_csr;
           read_reg(regs[i].addr, pattern);
           write_ok(regs[i].addr, ~pattern);
           if (regs[i].name != "STATUS") begin
-            read_expect(regs[i].addr, pattern, {regs[i].name, " after a write to a read-only register"});
+            read_expect(regs[i].addr, pattern, {
+                        regs[i].name, " after a write to a read-only register"});
           end
         end
         ACC_W: begin
@@ -777,7 +813,7 @@ module tb_csr;
 
   task automatic test_refusals();
     logic [31:0] data;
-    logic [1:0]  resp;
+    logic [ 1:0] resp;
     wait_sweep();
 
     $display("[%0d] ring base and size writes on a live ring", cycle);
@@ -890,7 +926,8 @@ module tb_csr;
       read_expect(base + 16'h8, 32'd1_500, $sformatf("CBS%0d_HI_CREDIT kept", s));
       read_expect(base + 16'hC, -32'sd2_000, $sformatf("CBS%0d_LO_CREDIT kept", s));
       check_value($sformatf("cbs_hi_credit[%0d] kept", s), cfg.cbs_hi_credit[s], 32'd1_500);
-      check_value($sformatf("cbs_lo_credit[%0d] kept", s), cfg.cbs_lo_credit[s], $unsigned(-32'sd2_000));
+      check_value($sformatf("cbs_lo_credit[%0d] kept", s), cfg.cbs_lo_credit[s], $unsigned(
+                  -32'sd2_000));
       read_expect(base + 16'h0, 32'd104_858, $sformatf("CBS%0d_IDLE_SLOPE untouched", s));
       read_expect(base + 16'h4, 32'd419_430, $sformatf("CBS%0d_SEND_SLOPE untouched", s));
       // Byte strobes: the sign is that of the merged word
@@ -898,21 +935,26 @@ module tb_csr;
       check_value($sformatf("CBS%0d_HI_CREDIT byte-3 write of 0x80", s), resp, AXI_RESP_SLVERR);
       axil_write(base + 16'h8, 32'h0000_00FF, 4'b0001, resp);
       check_value($sformatf("CBS%0d_HI_CREDIT byte-0 write of 0xFF", s), resp, AXI_RESP_OKAY);
-      read_expect(base + 16'h8, 32'h0000_05FF, $sformatf("CBS%0d_HI_CREDIT after a byte-0 write", s));
+      read_expect(base + 16'h8, 32'h0000_05FF, $sformatf("CBS%0d_HI_CREDIT after a byte-0 write", s
+                  ));
       axil_write(base + 16'hC, 32'h0000_0000, 4'b1000, resp);
       check_value($sformatf("CBS%0d_LO_CREDIT byte-3 write of 0x00", s), resp, AXI_RESP_SLVERR);
-      read_expect(base + 16'hC, -32'sd2_000, $sformatf("CBS%0d_LO_CREDIT after a refused byte write", s));
+      read_expect(base + 16'hC, -32'sd2_000, $sformatf(
+                  "CBS%0d_LO_CREDIT after a refused byte write", s));
       // Zero and the extremes of the right sign are taken
       write_ok(base + 16'h8, 32'h7FFF_FFFF);
       write_ok(base + 16'h8, 32'h0);
       write_ok(base + 16'hC, 32'h8000_0000);
       write_ok(base + 16'hC, 32'h0);
       axil_write(base + 16'hC, 32'h0000_0001, 4'b0001, resp);
-      check_value($sformatf("CBS%0d_LO_CREDIT byte-0 write of 0x01 over zero", s), resp, AXI_RESP_SLVERR);
+      check_value($sformatf("CBS%0d_LO_CREDIT byte-0 write of 0x01 over zero", s), resp,
+                  AXI_RESP_SLVERR);
       axil_write(base + 16'hC, 32'hFF00_0000, 4'b1000, resp);
-      check_value($sformatf("CBS%0d_LO_CREDIT byte-3 write of 0xFF over zero", s), resp, AXI_RESP_OKAY);
+      check_value($sformatf("CBS%0d_LO_CREDIT byte-3 write of 0xFF over zero", s), resp,
+                  AXI_RESP_OKAY);
       read_expect(base + 16'h8, 32'h0, $sformatf("CBS%0d_HI_CREDIT at zero", s));
-      read_expect(base + 16'hC, 32'hFF00_0000, $sformatf("CBS%0d_LO_CREDIT after a byte-3 write", s));
+      read_expect(base + 16'hC, 32'hFF00_0000, $sformatf("CBS%0d_LO_CREDIT after a byte-3 write", s
+                  ));
       check_value($sformatf("cbs_lo_credit[%0d] taken", s), cfg.cbs_lo_credit[s], 32'hFF00_0000);
     end
     // A refused limit sets no cause
@@ -921,15 +963,15 @@ module tb_csr;
 
   // Install a key through the registers and wait for DONE
   task automatic install_key(input int slot, input suite_e suite, input logic [63:0] init_pn);
-    logic [31:0]  data;
+    logic [31:0] data;
     logic [255:0] key;
     logic [255:0] got_key;
-    logic [31:0]  got_ssci;
-    logic [95:0]  got_salt;
+    logic [31:0] got_ssci;
+    logic [95:0] got_salt;
     logic [127:0] got_h;
     logic [127:0] expected_h;
-    int unsigned  loads;
-    int unsigned  polls;
+    int unsigned loads;
+    int unsigned polls;
     key = {8{32'(slot) ^ 32'h6B65_7900}};
     for (int i = 0; i < 8; i++) key[32*i+:32] = key[32*i+:32] + 32'(i << 24);
     for (int i = 0; i < 8; i++) write_ok(16'h2500 + 16'(4 * i), key[32*i+:32]);
@@ -1050,24 +1092,24 @@ module tb_csr;
   endtask
 
   task automatic test_phc_hold();
-    logic [31:0] data;
-    logic [1:0]  resp;
-    longint      response_cycle;
-    ptp_time_t   seen;
-    bit          found;
-    logic [15:0] adjust_addr [4];
-    logic [31:0] adjust_value[4];
-    adjust_addr = '{16'h011C, 16'h0120, 16'h0118, 16'h0114};
+    logic      [31:0] data;
+    logic      [ 1:0] resp;
+    longint           response_cycle;
+    ptp_time_t        seen;
+    bit               found;
+    logic      [15:0] adjust_addr    [4];
+    logic      [31:0] adjust_value   [4];
+    adjust_addr  = '{16'h011C, 16'h0120, 16'h0118, 16'h0114};
     adjust_value = '{32'd40, 32'd41, 32'd42, 32'd2};
     wait_sweep();
 
     $display("[%0d] time snapshot", cycle);
     for (int n = 0; n < 4; n++) begin
-      logic [31:0] frac;
-      logic [31:0] ns;
-      logic [31:0] sec_l;
-      logic [31:0] sec_h;
-      longint      start_cycle;
+      logic   [31:0] frac;
+      logic   [31:0] ns;
+      logic   [31:0] sec_l;
+      logic   [31:0] sec_h;
+      longint        start_cycle;
       start_cycle = cycle;
       read_reg(16'h0100, frac);
       repeat ($urandom_range(0, 40)) @(posedge clk);
@@ -1076,12 +1118,13 @@ module tb_csr;
       read_reg(16'h010C, sec_h);
       found = 0;
       for (longint c = start_cycle; c <= cycle; c++) begin
-        seen = time_history[c % TIME_HISTORY];
+        seen = time_history[c%TIME_HISTORY];
         if (seen.frac == frac && 32'(seen.ns) == ns && seen.sec[31:0] == sec_l && 32'(seen.sec[47:32]) == sec_h) begin
           found = 1;
         end
       end
-      check(found, $sformatf("snapshot %0h.%0d.%0h is not a time the bus carried", {sec_h, sec_l}, ns, frac));
+      check(found, $sformatf(
+            "snapshot %0h.%0d.%0h is not a time the bus carried", {sec_h, sec_l}, ns, frac));
     end
 
     $display("[%0d] adjustment responses held while the clock is busy", cycle);
@@ -1091,8 +1134,8 @@ module tb_csr;
       axil_write(addr, adjust_value[i], 4'hF, resp);
       response_cycle = cycle;
       check_value("adjustment response", resp, AXI_RESP_OKAY);
-      check(response_cycle > phc_busy_fall, $sformatf("response at %0d before busy fell at %0d",
-                                                       response_cycle, phc_busy_fall));
+      check(response_cycle > phc_busy_fall, $sformatf(
+            "response at %0d before busy fell at %0d", response_cycle, phc_busy_fall));
       check(!cfg.phc_busy, "clock still busy at the response");
       // Read in the first cycle after the response
       araddr  <= 16'h013C;
@@ -1186,10 +1229,10 @@ module tb_csr;
   endtask
 
   task automatic test_soft_reset();
-    logic [31:0] data;
-    longint      stop_cycle;
-    longint      clear_cycle;
-    int unsigned clear_pulses;
+    logic        [31:0] data;
+    longint             stop_cycle;
+    longint             clear_cycle;
+    int unsigned        clear_pulses;
     wait_sweep();
 
     // Prepare state that soft resets must and must not touch
@@ -1274,7 +1317,7 @@ module tb_csr;
 
   task automatic test_hard_reset();
     logic [31:0] data;
-    logic [1:0]  resp;
+    logic [ 1:0] resp;
     logic [63:0] expected_count;
     wait_sweep();
     $display("[%0d] hard reset during a held adjustment", cycle);
@@ -1339,8 +1382,8 @@ module tb_csr;
 
   task automatic test_gcl();
     logic [31:0] data;
-    logic [31:0] intervals [GCL_ENTRIES];
-    logic [7:0]  gates [GCL_ENTRIES];
+    logic [31:0] intervals[GCL_ENTRIES];
+    logic [7:0] gates[GCL_ENTRIES];
     int unsigned admin_writes;
     wait_sweep();
 
@@ -1427,10 +1470,10 @@ module tb_csr;
   endtask
 
   task automatic test_bus_order();
-    logic [31:0] model [8];
-    logic [15:0] addr_of [8];
+    logic [31:0] model  [8];
+    logic [15:0] addr_of[8];
     logic [31:0] data;
-    logic [1:0]  resp;
+    logic [ 1:0] resp;
     stall_percent = 40;
     wait_sweep();
     $display("[%0d] random strobed accesses with stalls", cycle);
@@ -1441,7 +1484,7 @@ module tb_csr;
     for (int n = 0; n < 400; n++) begin
       int unsigned k;
       logic [31:0] value;
-      logic [3:0]  strobes;
+      logic [3:0] strobes;
       k = $urandom_range(0, 7);
       if ($urandom_range(0, 1) == 1) begin
         logic [31:0] merged;
@@ -1451,9 +1494,11 @@ module tb_csr;
         for (int b = 0; b < 4; b++) if (strobes[b]) merged[8*b+:8] = value[8*b+:8];
         axil_write(addr_of[k], value, strobes, resp);
         if (limit_refused(addr_of[k], merged)) begin
-          check_value($sformatf("random write response at 0x%04h", addr_of[k]), resp, AXI_RESP_SLVERR);
+          check_value($sformatf("random write response at 0x%04h", addr_of[k]), resp,
+                      AXI_RESP_SLVERR);
         end else begin
-          check_value($sformatf("random write response at 0x%04h", addr_of[k]), resp, AXI_RESP_OKAY);
+          check_value($sformatf("random write response at 0x%04h", addr_of[k]), resp,
+                      AXI_RESP_OKAY);
           model[k] = merged;
         end
       end else begin
@@ -1468,7 +1513,7 @@ module tb_csr;
       logic [31:0] value;
       logic [31:0] got;
       old_value = model[0];
-      value  = $urandom();
+      value = $urandom();
       fork
         begin
           logic [1:0] write_resp;
@@ -1493,7 +1538,10 @@ module tb_csr;
 
   // C register header against the package
   import "DPI-C" function longint unsigned ul_regs_value(input string name);
-  import "DPI-C" function int ul_regs_struct_offset(input string structure, input string field);
+  import "DPI-C" function int ul_regs_struct_offset(
+    input string structure,
+    input string field
+  );
   import "DPI-C" function int ul_regs_struct_size(input string structure);
 
   task automatic check_header(input string name, input longint unsigned expected);
@@ -1509,8 +1557,8 @@ module tb_csr;
                              input int expected_offset);
     if (got_offset != expected_offset) begin
       errors++;
-      $error("%0s: %0s.%0s at byte %0d in the header, %0d in the package", test_name, structure, field,
-             got_offset, expected_offset);
+      $error("%0s: %0s.%0s at byte %0d in the header, %0d in the package", test_name, structure,
+             field, got_offset, expected_offset);
     end
   endtask
 
@@ -1554,7 +1602,7 @@ module tb_csr;
       "gcl":          test_gcl();
       "bus_order":    test_bus_order();
       "regs_header":  test_regs_header();
-      default: $fatal(1, "unknown test %0s", test_name);
+      default:        $fatal(1, "unknown test %0s", test_name);
     endcase
     repeat (10) @(posedge clk);
     if (errors == 0) begin

@@ -96,8 +96,9 @@ module tb_gcm;
 
   // Check that a square result follows a square two cycles earlier
   a_square_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   u_gcm.square_done |-> $past(u_gcm.square_valid, 2))
+  assert property (@(posedge clk) disable iff (!rst_n) u_gcm.square_done |-> $past(
+      u_gcm.square_valid, 2
+  ))
   else $error("square done with no square two cycles earlier");
 
   // Check H, H squared and the install completion

@@ -90,7 +90,7 @@ package phc_model_pkg;
           slewing = 0;
         end
       end
-      total = total + 128'(increment) + (128'(signed'(extra_ns)) << 32);
+      total  = total + 128'(increment) + (128'(signed'(extra_ns)) << 32);
       landed = 0;
       if (pending && cycle == effect_cycle) begin
         pending = 0;

@@ -49,24 +49,24 @@ module tb_phc;
 
   // Cycle counting from the release of reset, and the cycles in which an adjustment lands
   localparam longint RESET_CHECK_CYCLES = 40;
-  longint reset_cycle;
-  bit ahead_landing[longint];
-  bit now_landing[longint];
-  bit stepped_due[longint];
-  bit slewing_due[longint];
+  longint      reset_cycle;
+  bit          ahead_landing    [longint];
+  bit          now_landing      [longint];
+  bit          stepped_due      [longint];
+  bit          slewing_due      [longint];
   int unsigned early_checks;
 
   // Adjustment waiting for adj_clear
-  command_t waiting_command;
-  bit       command_waiting;
-  longint   announce_cycle;
-  longint   pending_end;
-  longint   now_land_cycle;
-  int       holds_seen;
-  int       longest_hold;
-  int       rates_seen;
-  int       slew_left_checks;
-  int       saturated_checks;
+  command_t    waiting_command;
+  bit          command_waiting;
+  longint      announce_cycle;
+  longint      pending_end;
+  longint      now_land_cycle;
+  int          holds_seen;
+  int          longest_hold;
+  int          rates_seen;
+  int          slew_left_checks;
+  int          saturated_checks;
 
   initial begin
     clk = 1'b0;
@@ -92,8 +92,8 @@ module tb_phc;
     end else if (clear_mode == "never") begin
       time_bus.adj_clear = 1'b0;
     end else if (clear_mode == "bound") begin
-      time_bus.adj_clear = (time_bus.adj_pending !== 1'b1) ? ($urandom_range(1) == 0)
-          : (cycle >= announce_cycle + HOLD_LIMIT);
+      time_bus.adj_clear = (time_bus.adj_pending !== 1'b1) ?
+          ($urandom_range(1) == 0) : (cycle >= announce_cycle + HOLD_LIMIT);
     end else if (clear_mode == "random") begin
       time_bus.adj_clear = ($urandom_range(2) == 0);
     end else if (clear_mode == "long") begin
@@ -291,27 +291,27 @@ module tb_phc;
 
 
   // Pin reference: each pin in cycle c follows time now in cycle c + 1
-  bit           pin_checking;
-  longint       pps_width;
-  logic [127:0] per_start_ns  [2];
-  longint       per_period    [2];
-  longint       per_width     [2];
-  bit           last_pps;
-  bit           last_periodic [2];
-  bit           last_pps_en;
-  bit           last_per_en   [2];
-  bit           pps_en_before;
-  bit           expected_pps_last;
-  bit           per_en_before [2];
-  bit           seen_per_en   [2];
-  bit           expected_last [2];
-  bit           frozen        [2];
-  bit           held          [2];
-  logic [127:0] resume        [2];
-  int unsigned  pps_edges;
-  int unsigned  periodic_edges[2];
-  int unsigned  settles;
-  int unsigned  pin_checks;
+  bit                  pin_checking;
+  longint              pps_width;
+  logic        [127:0] per_start_ns      [2];
+  longint              per_period        [2];
+  longint              per_width         [2];
+  bit                  last_pps;
+  bit                  last_periodic     [2];
+  bit                  last_pps_en;
+  bit                  last_per_en       [2];
+  bit                  pps_en_before;
+  bit                  expected_pps_last;
+  bit                  per_en_before     [2];
+  bit                  seen_per_en       [2];
+  bit                  expected_last     [2];
+  bit                  frozen            [2];
+  bit                  held              [2];
+  logic        [127:0] resume            [2];
+  int unsigned         pps_edges;
+  int unsigned         periodic_edges    [2];
+  int unsigned         settles;
+  int unsigned         pin_checks;
 
   function automatic void check_pins();
     logic [127:0] u;
@@ -344,8 +344,8 @@ module tb_phc;
       if (frozen[n] && u > resume[n]) begin
         frozen[n] = 1'b0;
       end
-      expected = frozen[n] ? held[n]
-          : periodic_level(u, per_start_ns[n], per_period[n], per_width[n]);
+      expected = frozen[n] ? held[n] :
+          periodic_level(u, per_start_ns[n], per_period[n], per_width[n]);
       expected = expected && last_per_en[n];
       if (pin_checking && last_periodic[n] !== expected) begin
         $error("cycle %0d: periodic_out[%0d] %b, expected %b (now %0d s %0d ns%s)", cycle - 1, n,
@@ -369,7 +369,7 @@ module tb_phc;
       enable_now = cfg.phc_ctrl[PHC_CTRL_PER0_EN+n];
       if (enable_now && !seen_per_en[n]) begin
         frozen[n] = 1'b1;
-        held[n] = 1'b0;
+        held[n]   = 1'b0;
         resume[n] = ((128'(ahead_model.flat_ns())) + 128'(SETTLE_NS)) << 32;
       end
       if (!enable_now) begin
@@ -385,7 +385,7 @@ module tb_phc;
     pps_en_before = cfg.phc_ctrl[PHC_CTRL_PPS_EN];
     for (int n = 0; n < 2; n++) begin
       last_periodic[n] = periodic_out[n];
-      last_per_en[n] = per_en_before[n];
+      last_per_en[n]   = per_en_before[n];
       per_en_before[n] = cfg.phc_ctrl[PHC_CTRL_PER0_EN+n];
     end
     if (cfg.ev_pps !== pin_now && pin_checking) begin
@@ -395,19 +395,19 @@ module tb_phc;
   endfunction
 
   // Capture reference: the inputs as the first synchronizer flop samples them
-  logic [ 1:0] sampled;
-  logic [ 1:0] sampled_before;
-  logic [ 1:0] sampled_earlier;
-  bit          cap_event      [2];
-  bit          cap_overrun    [2];
-  bit          cap_pulse      [2];
-  logic [47:0] cap_sec        [2];
-  logic [29:0] cap_ns         [2];
-  logic [47:0] previous_sec;
-  logic [29:0] previous_ns;
-  int unsigned captures_taken;
-  int unsigned overruns_seen;
-  int unsigned capture_checks;
+  logic        [ 1:0] sampled;
+  logic        [ 1:0] sampled_before;
+  logic        [ 1:0] sampled_earlier;
+  bit                 cap_event       [2];
+  bit                 cap_overrun     [2];
+  bit                 cap_pulse       [2];
+  logic        [47:0] cap_sec         [2];
+  logic        [29:0] cap_ns          [2];
+  logic        [47:0] previous_sec;
+  logic        [29:0] previous_ns;
+  int unsigned        captures_taken;
+  int unsigned        overruns_seen;
+  int unsigned        capture_checks;
 
   always @(posedge clk) begin
     sampled_earlier <= sampled_before;
@@ -423,10 +423,11 @@ module tb_phc;
       if (cfg.phc_cap_event[n] !== cap_event[n] || cfg.phc_cap_overrun[n] !== cap_overrun[n]
           || cfg.ev_capture[n] !== cap_pulse[n] || (cap_event[n]
           && (cfg.phc_capture[n].sec !== cap_sec[n] || cfg.phc_capture[n].ns !== cap_ns[n]))) begin
-        $error("cycle %0d: capture %0d event %b overrun %b pulse %b at %0d s %0d ns, expected %b %b %b at %0d s %0d ns",
-               cycle, n, cfg.phc_cap_event[n], cfg.phc_cap_overrun[n], cfg.ev_capture[n],
-               cfg.phc_capture[n].sec, cfg.phc_capture[n].ns, cap_event[n], cap_overrun[n],
-               cap_pulse[n], cap_sec[n], cap_ns[n]);
+        $error(
+            "cycle %0d: capture %0d event %b overrun %b pulse %b at %0d s %0d ns, expected %b %b %b at %0d s %0d ns",
+            cycle, n, cfg.phc_cap_event[n], cfg.phc_cap_overrun[n], cfg.ev_capture[n],
+            cfg.phc_capture[n].sec, cfg.phc_capture[n].ns, cap_event[n], cap_overrun[n],
+            cap_pulse[n], cap_sec[n], cap_ns[n]);
         errors++;
       end
       capture_checks++;
@@ -451,7 +452,7 @@ module tb_phc;
       cap_pulse[n] = edge_found;
     end
     previous_sec = now_model.sec();
-    previous_ns = now_model.ns();
+    previous_ns  = now_model.ns();
   endfunction
 
   task automatic clear_writes();
@@ -582,8 +583,8 @@ module tb_phc;
     per_period[n] = period;
     per_width[n] = width;
     cfg.phc_ctrl[PHC_CTRL_PER0_EN+n] = 1'b1;
-    $display("cycle %0d: periodic_out[%0d] start %0d s %0d ns, period %0d ns, width %0d ns",
-             cycle, n, sec, ns, period, width);
+    $display("cycle %0d: periodic_out[%0d] start %0d s %0d ns, period %0d ns, width %0d ns", cycle,
+             n, sec, ns, period, width);
   endtask
 
   task automatic set_pps(longint width);
@@ -620,11 +621,11 @@ module tb_phc;
       if ($urandom_range(2) == 0) begin
         @(posedge clk);
         #1;
-        cfg.phc_cap_clear_event = 2'($urandom_range(3));
+        cfg.phc_cap_clear_event   = 2'($urandom_range(3));
         cfg.phc_cap_clear_overrun = 2'($urandom_range(3));
         @(posedge clk);
         #1;
-        cfg.phc_cap_clear_event = '0;
+        cfg.phc_cap_clear_event   = '0;
         cfg.phc_cap_clear_overrun = '0;
       end
     end
@@ -844,7 +845,7 @@ module tb_phc;
         #1;
         cfg.phc_ctrl[PHC_CTRL_PER0_EN] = 1'b0;
         cfg.phc_ctrl[PHC_CTRL_PER1_EN] = 1'b0;
-        cfg.phc_ctrl[PHC_CTRL_PPS_EN] = 1'b0;
+        cfg.phc_ctrl[PHC_CTRL_PPS_EN]  = 1'b0;
         run(100);
       end
 
@@ -861,7 +862,7 @@ module tb_phc;
       #1;
       cfg.phc_ctrl[PHC_CTRL_PER0_EN] = 1'b0;
       cfg.phc_ctrl[PHC_CTRL_PER1_EN] = 1'b0;
-      cfg.phc_ctrl[PHC_CTRL_PPS_EN] = 1'b0;
+      cfg.phc_ctrl[PHC_CTRL_PPS_EN]  = 1'b0;
       run(100);
       write_command(make(KIND_RATE, 0));
     end
@@ -889,8 +890,7 @@ module tb_phc;
       #1;
       cfg.phc_ctrl[PHC_CTRL_CAP1_EN] = 1'b0;
       run(20);
-      $display("cycle %0d: %0d captures taken, %0d overruns", cycle, captures_taken,
-               overruns_seen);
+      $display("cycle %0d: %0d captures taken, %0d overruns", cycle, captures_taken, overruns_seen);
       if (captures_taken < 20 || overruns_seen == 0) begin
         $error("capture scenario too thin: %0d captures, %0d overruns", captures_taken,
                overruns_seen);
@@ -912,8 +912,7 @@ module tb_phc;
       errors++;
     end
     if (clear_mode == "never" && (holds_seen != 0 || rates_seen < 5)) begin
-      $error("%0d held adjustments and %0d rate changes without adj_clear", holds_seen,
-             rates_seen);
+      $error("%0d held adjustments and %0d rate changes without adj_clear", holds_seen, rates_seen);
       errors++;
     end
     $display("%0d pin cycles checked, %0d PPS edges, %0d and %0d periodic edges, %0d settlings",

@@ -10,25 +10,25 @@ module tb_phc_regs;
   localparam logic [31:0] CAP1_EVENT = 32'h4;
   localparam logic [31:0] CAP1_OVERRUN = 32'h8;
 
-  logic                  clk;
-  logic                  rst_n;
-  logic                  acc_start;
-  logic                  acc_write;
-  logic [CSR_ADDR_W-1:0] acc_addr;
-  logic [CSR_DATA_W-1:0] acc_wdata;
-  logic [           3:0] acc_wstrb;
-  logic                  acc_hit;
-  logic                  acc_done;
-  logic [CSR_DATA_W-1:0] acc_rdata;
-  logic                  acc_error;
-  logic                  adjust_waiting;
-  logic [           1:0] capture_in;
-  logic                  pps_out;
-  logic [           1:0] periodic_out;
-  longint                cycle;
-  longint                reset_cycle;
-  int unsigned           errors;
-  string                 test_name;
+  logic                         clk;
+  logic                         rst_n;
+  logic                         acc_start;
+  logic                         acc_write;
+  logic        [CSR_ADDR_W-1:0] acc_addr;
+  logic        [CSR_DATA_W-1:0] acc_wdata;
+  logic        [           3:0] acc_wstrb;
+  logic                         acc_hit;
+  logic                         acc_done;
+  logic        [CSR_DATA_W-1:0] acc_rdata;
+  logic                         acc_error;
+  logic                         adjust_waiting;
+  logic        [           1:0] capture_in;
+  logic                         pps_out;
+  logic        [           1:0] periodic_out;
+  longint                       cycle;
+  longint                       reset_cycle;
+  int unsigned                  errors;
+  string                        test_name;
 
   ul_cfg_if cfg ();
   ul_time_if time_bus ();
@@ -84,8 +84,8 @@ module tb_phc_regs;
   endtask
 
   // One register access on the block's internal port
-  task automatic access(input bit write, input logic [15:0] addr, input logic [31:0] data,
-                        input logic [3:0] strobes, output logic [31:0] rdata, output bit error);
+  task automatic access (input bit write, input logic [15:0] addr, input logic [31:0] data,
+                         input logic [3:0] strobes, output logic [31:0] rdata, output bit error);
     @(posedge clk);
     #1;
     acc_start = 1'b1;
@@ -108,18 +108,18 @@ module tb_phc_regs;
                               input string what);
     logic [31:0] rdata;
     bit error;
-    access(1'b1, addr, data, 4'hF, rdata, error);
-    check(error == refused, $sformatf("%s: write of 0x%08h %s", what, data,
-                                      refused ? "taken, expected SLVERR" : "refused"));
+    access (1'b1, addr, data, 4'hF, rdata, error);
+    check(error == refused, $sformatf(
+          "%s: write of 0x%08h %s", what, data, refused ? "taken, expected SLVERR" : "refused"));
   endtask
 
   task automatic read_expect(input logic [15:0] addr, input logic [31:0] expected,
                              input string what);
     logic [31:0] rdata;
     bit error;
-    access(1'b0, addr, 32'h0, 4'h0, rdata, error);
-    check(!error && rdata == expected, $sformatf("%s: read 0x%08h, expected 0x%08h", what, rdata,
-                                                 expected));
+    access (1'b0, addr, 32'h0, 4'h0, rdata, error);
+    check(!error && rdata == expected, $sformatf(
+          "%s: read 0x%08h, expected 0x%08h", what, rdata, expected));
   endtask
 
   // Time now by the reset law, with no adjustment made
@@ -132,7 +132,7 @@ module tb_phc_regs;
     @(posedge clk);
     #3;
     capture_in[n] = 1'b1;
-    sample_cycle = cycle + 1 - reset_cycle;
+    sample_cycle  = cycle + 1 - reset_cycle;
     repeat (3) @(posedge clk);
     #3;
     capture_in[n] = 1'b0;
@@ -145,12 +145,12 @@ module tb_phc_regs;
     expected = now_at(sample_cycle);
     base = (n == 0) ? REG_PHC_CAP0_NS : REG_PHC_CAP1_NS;
     read_expect(base, 32'(expected[95:32] % 128'(NS_PER_SEC)), $sformatf("CAP%0d_NS", n));
-    read_expect(base + 16'h4, 32'(expected[95:32] / 128'(NS_PER_SEC)),
-                $sformatf("CAP%0d_SEC_L", n));
+    read_expect(base + 16'h4, 32'(expected[95:32] / 128'(NS_PER_SEC)), $sformatf("CAP%0d_SEC_L", n
+                ));
     read_expect(base + 16'h8, 32'h0, $sformatf("CAP%0d_SEC_H", n));
   endtask
 
-  int unsigned capture_pulses[2];
+  int unsigned capture_pulses  [2];
   int unsigned periodic_rises;
   logic        periodic_before;
   int unsigned incr_pulses;
@@ -190,7 +190,7 @@ module tb_phc_regs;
     longint highest;
     logic [31:0] rdata;
     bit error;
-    lowest = rate_increment(-1_000_000);
+    lowest  = rate_increment(-1_000_000);
     highest = rate_increment(1_000_000);
     $display("cycle %0d: increment range %h to %h", cycle, lowest, highest);
     check(lowest[39:32] == 8'd2 && highest[39:32] == 8'd2, "range leaves INCR_NS 2");
@@ -203,9 +203,9 @@ module tb_phc_regs;
     write_expect(REG_PHC_INCR_FRAC, highest[31:0] + 32'd1, 1'b1, "INCR_FRAC above the range");
     write_expect(REG_PHC_INCR_FRAC, 32'hFFFF_FFFF, 1'b1, "INCR_FRAC all ones");
     write_expect(REG_PHC_INCR_FRAC, 32'h0, 1'b1, "INCR_FRAC zero");
-    access(1'b1, REG_PHC_INCR_FRAC, 32'h0100_0000, 4'b1000, rdata, error);
+    access (1'b1, REG_PHC_INCR_FRAC, 32'h0100_0000, 4'b1000, rdata, error);
     check(error, "INCR_FRAC byte-3 write to 0x018F5C28F6 taken");
-    access(1'b1, REG_PHC_INCR_FRAC, 32'h0000_0090, 4'b0001, rdata, error);
+    access (1'b1, REG_PHC_INCR_FRAC, 32'h0000_0090, 4'b0001, rdata, error);
     check(!error, "INCR_FRAC byte-0 write to 0x028F5C2890 refused");
     write_expect(REG_PHC_INCR_FRAC, lowest[31:0], 1'b0, "INCR_FRAC at the bottom");
     read_expect(REG_PHC_INCR_FRAC, lowest[31:0], "INCR_FRAC at the bottom");
@@ -222,9 +222,8 @@ module tb_phc_regs;
     clear_enable = 1'b0;
     adjust_then_status(REG_PHC_INCR_NS, 32'd2, "INCR_NS 2 at the bottom");
     check(incr_pulses == 1, "INCR_NS write gave no increment");
-    check(time_bus.now_incr == INCR_W'(lowest) && time_bus.ahead_incr == INCR_W'(lowest),
-          $sformatf("increment %h after the bottom write, expected %h", time_bus.now_incr,
-                    lowest));
+    check(time_bus.now_incr == INCR_W'(lowest) && time_bus.ahead_incr == INCR_W'(lowest), $sformatf(
+          "increment %h after the bottom write, expected %h", time_bus.now_incr, lowest));
     write_expect(REG_PHC_INCR_FRAC, highest[31:0], 1'b0, "INCR_FRAC at the top");
     check(time_bus.now_incr == INCR_W'(lowest), "INCR_FRAC write changed the increment");
     adjust_then_status(REG_PHC_INCR_NS, 32'd2, "INCR_NS 2 at the top");
@@ -236,8 +235,8 @@ module tb_phc_regs;
     check(time_bus.now_incr == INCR_W'(lowest), "ADJ_PPB -1,000,000 and the bottom differ");
     adjust_then_status(REG_PHC_ADJ_PPB, -32'sd1250, "ADJ_PPB -1250");
     check(time_bus.now_incr == INCR_W'(rate_increment(-1250)), "ADJ_PPB -1250");
-    check(pending_cycles == 0, $sformatf("adj_pending high for %0d cycles on rate changes",
-                                         pending_cycles));
+    check(pending_cycles == 0, $sformatf(
+          "adj_pending high for %0d cycles on rate changes", pending_cycles));
     read_expect(REG_PHC_INCR_FRAC, highest[31:0], "INCR_FRAC reads what was written");
     clear_enable = 1'b1;
 
@@ -350,7 +349,7 @@ module tb_phc_regs;
     begin
       logic [31:0] rdata;
       bit error;
-      access(1'b1, REG_PHC_CAP_STATUS, CAP0_EVENT, 4'b1110, rdata, error);
+      access (1'b1, REG_PHC_CAP_STATUS, CAP0_EVENT, 4'b1110, rdata, error);
       check(!error, "CAP_STATUS write without byte 0 refused");
     end
     read_expect(REG_PHC_CAP_STATUS, CAP0_EVENT | CAP0_OVERRUN | CAP1_EVENT,
@@ -368,9 +367,11 @@ module tb_phc_regs;
     read_expect(REG_PHC_CAP_STATUS, CAP0_EVENT, "CAP_STATUS after an edge while disabled");
     write_expect(REG_PHC_CAP_STATUS, 32'hF, 1'b0, "CAP_STATUS clear all");
     read_expect(REG_PHC_CAP_STATUS, 32'h0, "CAP_STATUS after clearing all");
-    check(capture_pulses[0] == 3 && capture_pulses[1] == 1,
-          $sformatf("capture interrupt pulses %0d and %0d, expected 3 and 1", capture_pulses[0],
-                    capture_pulses[1]));
+    check(capture_pulses[0] == 3 && capture_pulses[1] == 1, $sformatf(
+          "capture interrupt pulses %0d and %0d, expected 3 and 1",
+          capture_pulses[0],
+          capture_pulses[1]
+          ));
 
     check_increment_range();
 

@@ -440,9 +440,13 @@ module tb_rxdma;
     if (rst_n) begin
       if (cycle - release_cycle < QUIET_CYCLES &&
           (cfg.ev_rx_cpl || cfg.ev_rx_bus_error || cfg.ev_rx_no_buffer)) begin
-        fail($sformatf("event %b%b%b (completion, bus error, no buffer) %0d cycles after reset",
-                       cfg.ev_rx_cpl, cfg.ev_rx_bus_error, cfg.ev_rx_no_buffer,
-                       cycle - release_cycle));
+        fail($sformatf(
+             "event %b%b%b (completion, bus error, no buffer) %0d cycles after reset",
+             cfg.ev_rx_cpl,
+             cfg.ev_rx_bus_error,
+             cfg.ev_rx_no_buffer,
+             cycle - release_cycle
+             ));
       end
       if (cfg.ev_rx_bus_error && error_percent == 0) begin
         fail("bus error event with every response OKAY");

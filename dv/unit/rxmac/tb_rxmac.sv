@@ -22,14 +22,14 @@ module tb_rxmac;
   always #1.28 clk = ~clk;
 
   ul_rxmac dut (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .cfg            (cfg.rxmac),
-    .time_bus       (time_bus.user),
-    .xgmii_rxd      (xgmii_rxd),
-    .xgmii_rxc      (xgmii_rxc),
-    .xgmii_rx_valid (xgmii_rx_valid),
-    .rx_stream      (rx_stream.mac)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg.rxmac),
+      .time_bus      (time_bus.user),
+      .xgmii_rxd     (xgmii_rxd),
+      .xgmii_rxc     (xgmii_rxc),
+      .xgmii_rx_valid(xgmii_rx_valid),
+      .rx_stream     (rx_stream.mac)
   );
 
   // Expected frames
@@ -42,28 +42,28 @@ module tb_rxmac;
     int unsigned  id;
   } frame_t;
 
-  ptp_time_t expected_ts[int unsigned];
-  int unsigned frames_queued = 0;
+  ptp_time_t                expected_ts        [int unsigned];
+  int unsigned              frames_queued = 0;
 
-  frame_t expected[$];
-  int unsigned frames_checked = 0;
-  int unsigned errors = 0;
-  string       test_name;
+  frame_t                   expected           [$];
+  int unsigned              frames_checked = 0;
+  int unsigned              errors = 0;
+  string                    test_name;
 
   // Lane stream: {ctrl, byte} per lane, plus a mark on the SFD lane
-  logic [8:0] lanes[$];
-  int         sfd_marks[$];   // lane count count_before each SFD byte
-  int         frame_of_sfd[$];
-  int         deficit = 0;
-  int unsigned lanes_popped = 0;
-  int          disable_at = -1;
-  int          disable_cycles = 0;
+  logic        [       8:0] lanes              [$];
+  int                       sfd_marks          [$];  // lane count count_before each SFD byte
+  int                       frame_of_sfd       [$];
+  int                       deficit = 0;
+  int unsigned              lanes_popped = 0;
+  int                       disable_at = -1;
+  int                       disable_cycles = 0;
 
   // Reference clock, independent of the design
-  ptp_time_t         now;
-  logic [INCR_W-1:0] incr;
-  logic              rate_10g;
-  int unsigned       phase;
+  ptp_time_t                now;
+  logic        [INCR_W-1:0] incr;
+  logic                     rate_10g;
+  int unsigned              phase;
 
   function automatic ptp_time_t add_time(ptp_time_t t, logic [INCR_W+3:0] amount);
     logic [FRAC_W:0] frac;
@@ -76,7 +76,7 @@ module tb_rxmac;
       ns -= 64'd1_000_000_000;
       result.sec = t.sec + 1;
     end
-    result.ns = NS_W'(ns);
+    result.ns   = NS_W'(ns);
     result.frac = frac[FRAC_W-1:0];
     return result;
   endfunction
@@ -217,11 +217,11 @@ module tb_rxmac;
   endtask
 
   always @(posedge clk) begin
-    now <= add_time(now, (INCR_W + 4)'(incr));
+    now   <= add_time(now, (INCR_W + 4)'(incr));
     phase <= (phase == PHASE10_MOD - 1) ? 0 : phase + 1;
   end
 
-  assign time_bus.now_ptp = now;
+  assign time_bus.now_ptp  = now;
   assign time_bus.now_incr = incr;
 
   // Collect and compare frames

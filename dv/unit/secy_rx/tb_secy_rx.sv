@@ -13,60 +13,60 @@ module tb_secy_rx;
 
   always #1.28 clk = ~clk;
 
-  ul_cfg_if   cfg ();
-  ul_rxs_if   rx_stream ();
-  ul_ks_if    tx_ks ();
-  ul_gh_if    tx_gh ();
-  ul_ks_if    rx_ks ();
-  ul_gh_if    rx_gh ();
+  ul_cfg_if cfg ();
+  ul_rxs_if rx_stream ();
+  ul_ks_if tx_ks ();
+  ul_gh_if tx_gh ();
+  ul_ks_if rx_ks ();
+  ul_gh_if rx_gh ();
   ul_keyrd_if key_port ();
   ul_rxbuf_if rx_buffer ();
 
   // Key store install port
-  logic                  install_valid;
-  logic                  install_ready;
-  logic [KEY_SLOT_W-1:0] install_slot;
-  suite_e                install_suite;
-  logic [255:0]          install_key;
-  logic [31:0]           install_ssci;
-  logic [95:0]           install_salt;
-  logic                  install_done;
-  logic [KEY_SLOT_W-1:0] install_done_slot;
+  logic                    install_valid;
+  logic                    install_ready;
+  logic   [KEY_SLOT_W-1:0] install_slot;
+  suite_e                  install_suite;
+  logic   [         255:0] install_key;
+  logic   [          31:0] install_ssci;
+  logic   [          95:0] install_salt;
+  logic                    install_done;
+  logic   [KEY_SLOT_W-1:0] install_done_slot;
 
   ul_secy_rx dut (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .cfg       (cfg.secy_rx),
-    .counters  (cfg.counters),
-    .rx_stream (rx_stream.secy),
-    .ks        (rx_ks.client),
-    .gh        (rx_gh.client),
-    .rx_buffer (rx_buffer.secy)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cfg      (cfg.secy_rx),
+      .counters (cfg.counters),
+      .rx_stream(rx_stream.secy),
+      .ks       (rx_ks.client),
+      .gh       (rx_gh.client),
+      .rx_buffer(rx_buffer.secy)
   );
 
   ul_gcm u_gcm (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .tx_ks    (tx_ks.engine),
-    .tx_gh    (tx_gh.engine),
-    .rx_ks    (rx_ks.engine),
-    .rx_gh    (rx_gh.engine),
-    .key_port (key_port.engine)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .tx_ks   (tx_ks.engine),
+      .tx_gh   (tx_gh.engine),
+      .rx_ks   (rx_ks.engine),
+      .rx_gh   (rx_gh.engine),
+      .key_port(key_port.engine)
   );
 
   ul_keystore u_keystore (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .key_port          (key_port.store),
-    .install_valid     (install_valid),
-    .install_ready     (install_ready),
-    .install_slot      (install_slot),
-    .install_suite     (install_suite),
-    .install_key       (install_key),
-    .install_ssci      (install_ssci),
-    .install_salt      (install_salt),
-    .install_done      (install_done),
-    .install_done_slot (install_done_slot)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .key_port         (key_port.store),
+      .install_valid    (install_valid),
+      .install_ready    (install_ready),
+      .install_slot     (install_slot),
+      .install_suite    (install_suite),
+      .install_key      (install_key),
+      .install_ssci     (install_ssci),
+      .install_salt     (install_salt),
+      .install_done     (install_done),
+      .install_done_slot(install_done_slot)
   );
 
   // The TX side of the engine stays idle
@@ -89,13 +89,13 @@ module tb_secy_rx;
 
   // Expected records
   typedef struct {
-    int          verdict;
-    int          discard;
-    int          length;
+    int           verdict;
+    int           discard;
+    int           length;
     byte unsigned data[$];
   } expect_t;
 
-  expect_t     expected[$];
+  expect_t expected[$];
 
   // Counter model: SC, AN, E bit and user data octets of each frame, taken from its bytes
   typedef struct {
@@ -106,21 +106,21 @@ module tb_secy_rx;
     int length;
   } frame_info_t;
 
-  frame_info_t     frame_infos[$];
-  longint unsigned counter_model[CNT_RX_ROWS];
+  frame_info_t     frame_infos        [          $];
+  longint unsigned counter_model      [CNT_RX_ROWS];
   int unsigned     counter_reads = 0;
-  int unsigned errors = 0;
-  string       test_name;
-  int unsigned records = 0;
-  int unsigned frames_sent = 0;
-  bit          input_done = 1'b0;
-  bit          line_rate = 1'b0;
-  bit          record_hold = 1'b0;
-  int unsigned overruns = 0;
+  int unsigned     errors = 0;
+  string           test_name;
+  int unsigned     records = 0;
+  int unsigned     frames_sent = 0;
+  bit              input_done = 1'b0;
+  bit              line_rate = 1'b0;
+  bit              record_hold = 1'b0;
+  int unsigned     overruns = 0;
 
   // Engine starts in frame order, each with the key slot of the frame's own SA
-  int unsigned expected_starts[$];
-  int unsigned starts = 0;
+  int unsigned     expected_starts    [          $];
+  int unsigned     starts = 0;
 
   always @(posedge clk) begin
     if (rst_n && rx_ks.start) begin
@@ -165,19 +165,19 @@ module tb_secy_rx;
     words = (data.size() + 7) / 8;
     for (int w = 0; w < int'(words); w++) begin
       @(negedge clk);
-      rx_stream.valid = 1'b1;
-      rx_stream.first = w == 0;
-      rx_stream.last = w == int'(words) - 1;
+      rx_stream.valid  = 1'b1;
+      rx_stream.first  = w == 0;
+      rx_stream.last   = w == int'(words) - 1;
       rx_stream.nbytes = (w == int'(words) - 1) ? 4'(data.size() - 8 * w) : 4'd8;
-      rx_stream.data = '0;
+      rx_stream.data   = '0;
       for (int b = 0; b < 8; b++) begin
         if (8 * w + b < data.size()) begin
           rx_stream.data[8*b+:8] = data[8*w+b];
         end
       end
-      rx_stream.timestamp = {48'(frames_sent), 30'(frames_sent * 7), 32'hABCD_0000};
-      rx_stream.fcs_error = fcs_error;
-      rx_stream.len_error = len_error;
+      rx_stream.timestamp  = {48'(frames_sent), 30'(frames_sent * 7), 32'hABCD_0000};
+      rx_stream.fcs_error  = fcs_error;
+      rx_stream.len_error  = len_error;
       rx_stream.code_error = code_error;
     end
     @(negedge clk);
@@ -198,7 +198,7 @@ module tb_secy_rx;
                          int in_use, int generation);
     @(negedge clk);
     install_valid = 1'b1;
-    install_slot = KEY_SLOT_W'(slot);
+    install_slot  = KEY_SLOT_W'(slot);
     install_suite = suite_e'(suite);
     void'($sscanf(key, "%h", install_key));
     void'($sscanf(ssci, "%h", install_ssci));
@@ -208,7 +208,7 @@ module tb_secy_rx;
     install_valid = 1'b0;
     do @(posedge clk); while (!install_done);
     @(negedge clk);
-    cfg.rx_pn_init = 1'b1;
+    cfg.rx_pn_init   = 1'b1;
     cfg.pn_init_slot = KEY_SLOT_W'(slot);
     void'($sscanf(pn, "%h", cfg.pn_init_value));
     @(negedge clk);
@@ -220,9 +220,9 @@ module tb_secy_rx;
 
   // SecTAG fields and the receive SC the frame belongs to
   function automatic frame_info_t frame_info(byte unsigned data[$]);
-    frame_info_t info;
-    logic [63:0] sci;
-    int          tci;
+    frame_info_t        info;
+    logic        [63:0] sci;
+    int                 tci;
     info.sc = -1;
     info.an = 0;
     info.encrypted = 0;
@@ -262,7 +262,7 @@ module tb_secy_rx;
       counter_model[CNT_RX_CODE_ERRORS]++;
     end else if (len_error) begin
       counter_model[CNT_RX_LENGTH_ERRORS]++;
-      counter_model[length < FRAME_MIN ? CNT_RX_UNDERSIZE : CNT_RX_OVERSIZE]++;
+      counter_model[length<FRAME_MIN?CNT_RX_UNDERSIZE : CNT_RX_OVERSIZE]++;
     end else if (fcs_error) begin
       counter_model[CNT_RX_FCS_ERRORS]++;
     end else begin
@@ -275,7 +275,7 @@ module tb_secy_rx;
   task automatic send_mac_frames(int unsigned count);
     $display("[%0t] %0d frames with and without MAC errors", $time, count);
     for (int unsigned i = 0; i < count; i++) begin
-      byte unsigned data[$];
+      byte unsigned data       [$];
       expect_t      e;
       int           kind;
       int           length;
@@ -329,7 +329,7 @@ module tb_secy_rx;
       RX_V_UNTAGGED: counter_model[CNT_IN_PKTS_UNTAGGED]++;
       RX_V_NO_TAG: counter_model[CNT_IN_PKTS_NO_TAG]++;
       RX_V_BAD_TAG: counter_model[CNT_IN_PKTS_BAD_TAG]++;
-      RX_V_NO_SA: counter_model[discard ? CNT_IN_PKTS_NO_SCI : CNT_IN_PKTS_UNKNOWN_SCI]++;
+      RX_V_NO_SA: counter_model[discard?CNT_IN_PKTS_NO_SCI : CNT_IN_PKTS_UNKNOWN_SCI]++;
       RX_V_UNCHECKED: counter_model[sc_row+CNT_IN_PKTS_UNCHECKED]++;
       RX_V_DELAYED: counter_model[sc_row+CNT_IN_PKTS_DELAYED]++;
       RX_V_LATE: counter_model[sc_row+CNT_IN_PKTS_LATE]++;
@@ -353,7 +353,7 @@ module tb_secy_rx;
     for (int n = 0; n < CNT_RX_ROWS; n++) begin
       int unsigned waited;
       @(negedge clk);
-      cfg.cnt_rd_en = 1'b1;
+      cfg.cnt_rd_en   = 1'b1;
       cfg.cnt_rd_addr = 12'(n);
       @(negedge clk);
       cfg.cnt_rd_en = 1'b0;
@@ -386,7 +386,9 @@ module tb_secy_rx;
     if (fd == 0) begin
       $fatal(1, "cannot open %s", path);
     end
-    while ($fgets(line, fd)) begin
+    while ($fgets(
+        line, fd
+    )) begin
       void'($sscanf(line, "%s", kind));
       if (kind == "C") begin
         int validate, protect, window;
@@ -395,10 +397,10 @@ module tb_secy_rx;
         wait (expected.size() == 0);
         @(negedge clk);
         cfg.validate_frames = validate_e'(validate);
-        cfg.replay_protect = protect[0];
-        cfg.replay_window = 32'(window);
-        $display("[%0t] validateFrames %0d, replayProtect %0d, window %0d", $time, validate, protect,
-                 window);
+        cfg.replay_protect  = protect[0];
+        cfg.replay_window   = 32'(window);
+        $display("[%0t] validateFrames %0d, replayProtect %0d, window %0d", $time, validate,
+                 protect, window);
       end else if (kind == "S") begin
         int sc, enable, offset;
         logic [63:0] sci;
@@ -409,8 +411,19 @@ module tb_secy_rx;
       end else if (kind == "K") begin
         int slot, suite, in_use, generation;
         string key, ssci, salt, pn;
-        void'($sscanf(line, "%s %d %d %s %s %s %s %d %d", kind, slot, suite, key, ssci, salt, pn,
-                      in_use, generation));
+        void'($sscanf(
+            line,
+            "%s %d %d %s %s %s %s %d %d",
+            kind,
+            slot,
+            suite,
+            key,
+            ssci,
+            salt,
+            pn,
+            in_use,
+            generation
+        ));
         install(slot, suite, key, ssci, salt, pn, in_use, generation);
         $display("[%0t] installed key slot %0d suite %0d", $time, slot, suite);
       end else if (kind == "A") begin
@@ -459,7 +472,7 @@ module tb_secy_rx;
         expected_starts.push_back(slot);
       end else if (kind == "E") begin
         expect_t e;
-        string text;
+        string   text;
         void'($sscanf(line, "%s %d %d %d %s", kind, e.verdict, e.discard, e.length, text));
         if (text != "-") begin
           hex_bytes(text, e.data);
@@ -481,8 +494,8 @@ module tb_secy_rx;
   task automatic read_line(logic [RXBUF_LINE_W-1:0] line, output logic [LINE_W-1:0] data);
     @(negedge clk);
     rx_buffer.rec_ready = 1'b0;
-    rx_buffer.rd_valid = 1'b1;
-    rx_buffer.rd_line = line;
+    rx_buffer.rd_valid  = 1'b1;
+    rx_buffer.rd_line   = line;
     do @(posedge clk); while (!rx_buffer.rd_ready);
     @(negedge clk);
     rx_buffer.rd_valid = 1'b0;
@@ -504,7 +517,7 @@ module tb_secy_rx;
     forever begin
       @(negedge clk);
       rx_buffer.free_valid = 1'b0;
-      rx_buffer.rec_ready = !record_hold && $urandom_range(0, 7) != 0;
+      rx_buffer.rec_ready  = !record_hold && $urandom_range(0, 7) != 0;
       @(posedge clk);
       if (rx_buffer.rec_valid && rx_buffer.rec_ready) begin
         rec = rx_buffer.rec;

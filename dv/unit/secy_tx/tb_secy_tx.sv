@@ -204,11 +204,11 @@ module tb_secy_tx;
     logic              last;
   } line_t;
 
-  line_t     line_at [longint];
-  tx_token_t token_at[longint];
+  line_t           line_at               [longint];
+  tx_token_t       token_at              [longint];
 
   // Counter model, row n of the transmit memory is counter CNT_TX_FIRST + n
-  longint unsigned counter_model[CNT_TX_ROWS];
+  longint unsigned counter_model         [CNT_TX_ROWS];
   bit              completions_on = 1'b0;
   int unsigned     completions = 0;
 
@@ -238,17 +238,18 @@ module tb_secy_tx;
   // Completion records with random class and status, in bursts and alone
   always @(negedge clk) begin
     if (completions_on && (($urandom_range(0, 99) < 10) || (cycle % 2000 < 40))) begin
-      tx_cpl.valid           <= 1'b1;
-      tx_cpl.ready           <= $urandom_range(0, 3) != 0;
-      tx_cpl.rec             <= '0;
-      tx_cpl.rec.ring        <= 8'($urandom_range(0, NUM_CLASSES - 1));
-      tx_cpl.rec.status      <= 8'($urandom_range(0, 7));
-      tx_cpl.rec.desc_index  <= 16'($urandom);
+      tx_cpl.valid          <= 1'b1;
+      tx_cpl.ready          <= $urandom_range(0, 3) != 0;
+      tx_cpl.rec            <= '0;
+      tx_cpl.rec.ring       <= 8'($urandom_range(0, NUM_CLASSES - 1));
+      tx_cpl.rec.status     <= 8'($urandom_range(0, 7));
+      tx_cpl.rec.desc_index <= 16'($urandom);
     end else begin
       tx_cpl.valid <= 1'b0;
       tx_cpl.ready <= $urandom_range(0, 1);
-      tx_cpl.rec   <= tx_cpl_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
-                                   $urandom, $urandom});
+      tx_cpl.rec <= tx_cpl_t'({
+        $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+      });
     end
   end
 
@@ -530,7 +531,7 @@ module tb_secy_tx;
       token.frame_len         = FRAME_LEN_W'(f.length);
       token_at[at]            = token;
       count_release(token);
-      lines                   = (f.length + LINE_BYTES - 1) / LINE_BYTES;
+      lines = (f.length + LINE_BYTES - 1) / LINE_BYTES;
       for (int k = 0; k < lines; k++) begin
         line_t  line;
         longint line_cycle;
@@ -784,12 +785,12 @@ module tb_secy_tx;
     cfg.pn_init_value = '0;
     cfg.pn_rd_slot    = '0;
     for (int i = 0; i < TX_SCS; i++) cfg.tx_sc[i] = '0;
-    cfg.sweep_busy    = 1'b1;
-    cfg.cnt_tx_rd_en  = 1'b0;
-    cfg.cnt_rd_addr   = '0;
-    tx_cpl.valid      = 1'b0;
-    tx_cpl.ready      = 1'b0;
-    tx_cpl.rec        = '0;
+    cfg.sweep_busy   = 1'b1;
+    cfg.cnt_tx_rd_en = 1'b0;
+    cfg.cnt_rd_addr  = '0;
+    tx_cpl.valid     = 1'b0;
+    tx_cpl.ready     = 1'b0;
+    tx_cpl.rec       = '0;
     for (int n = 0; n < CNT_TX_ROWS; n++) counter_model[n] = 0;
     for (int i = 0; i < TX_SAS; i++) begin
       cfg.tx_sa[i] = '0;

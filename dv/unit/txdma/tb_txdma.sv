@@ -792,18 +792,29 @@ module tb_txdma;
       fail($sformatf("class %0d index %0d: frame without an admission", ring, exp.index));
     end else begin
       if (rsv_class_q[0] != ring) begin
-        fail($sformatf("class %0d index %0d: admitted as class %0d", ring, exp.index, rsv_class_q[0]));
+        fail($sformatf("class %0d index %0d: admitted as class %0d", ring, exp.index, rsv_class_q[0]
+             ));
       end
       if (rsv_pages_q[0] != exp.rsv_pages) begin
-        fail($sformatf("class %0d index %0d: %0d pages reserved, expected %0d", ring, exp.index,
-                       rsv_pages_q[0], exp.rsv_pages));
+        fail($sformatf(
+             "class %0d index %0d: %0d pages reserved, expected %0d",
+             ring,
+             exp.index,
+             rsv_pages_q[0],
+             exp.rsv_pages
+             ));
       end
       void'(rsv_pages_q.pop_front());
       void'(rsv_class_q.pop_front());
     end
     if (fr_pages != exp.rsv_pages) begin
-      fail($sformatf("class %0d index %0d: record carries %0d reserved pages, expected %0d", ring,
-                     exp.index, fr_pages, exp.rsv_pages));
+      fail($sformatf(
+           "class %0d index %0d: record carries %0d reserved pages, expected %0d",
+           ring,
+           exp.index,
+           fr_pages,
+           exp.rsv_pages
+           ));
     end
     foreach (exp.error_lines[i]) bad_line.delete(exp.error_lines[i]);
     lines.delete();
@@ -827,28 +838,28 @@ module tb_txdma;
     int unsigned pages;
   } sink_frame_t;
 
-  sink_frame_t     sink_queue      [NUM_CLASSES] [$];
+  sink_frame_t                       sink_queue      [NUM_CLASSES] [$];
   // Counts that feed the readies change only by nonblocking assignment. A record is held from
   // admission until the link takes the frame, as in the page store.
-  int unsigned     sink_count      [NUM_CLASSES];
-  int unsigned     sink_used       [NUM_CLASSES];
-  int unsigned     sink_lines;
-  logic [NUM_CLASSES-1:0] sink_hold;
-  bit              link_busy;
-  int unsigned     link_class;
-  int unsigned     link_left;
-  int unsigned     link_done;
-  int unsigned     link_pages;
-  int unsigned     link_freed;
-  bit              window_open;
-  bit              window_closed;
-  longint unsigned window_cycles;
-  longint unsigned window_sent;
-  longint unsigned window_idle;
-  longint unsigned window_frames;
-  longint unsigned window_ids;
-  longint unsigned window_rsv_wait;
-  int unsigned     link_started;
+  int unsigned                       sink_count      [NUM_CLASSES];
+  int unsigned                       sink_used       [NUM_CLASSES];
+  int unsigned                       sink_lines;
+  logic            [NUM_CLASSES-1:0] sink_hold;
+  bit                                link_busy;
+  int unsigned                       link_class;
+  int unsigned                       link_left;
+  int unsigned                       link_done;
+  int unsigned                       link_pages;
+  int unsigned                       link_freed;
+  bit                                window_open;
+  bit                                window_closed;
+  longint unsigned                   window_cycles;
+  longint unsigned                   window_sent;
+  longint unsigned                   window_idle;
+  longint unsigned                   window_frames;
+  longint unsigned                   window_ids;
+  longint unsigned                   window_rsv_wait;
+  int unsigned                       link_started;
 
   // Pages class c could still reserve, from the model's own counts
   function automatic int unsigned sink_room_pages(int unsigned c);
@@ -858,7 +869,7 @@ module tb_txdma;
     for (int k = 0; k < NUM_CLASSES; k++) begin
       if (sink_used[k] > TXBUF_RESERVED_PAGES) pool_sum += sink_used[k] - TXBUF_RESERVED_PAGES;
     end
-    own = (sink_used[c] < TXBUF_RESERVED_PAGES) ? TXBUF_RESERVED_PAGES - sink_used[c] : 0;
+    own  = (sink_used[c] < TXBUF_RESERVED_PAGES) ? TXBUF_RESERVED_PAGES - sink_used[c] : 0;
     room = own + TXBUF_POOL_PAGES - pool_sum;
     if (room > TXBUF_RESERVED_PAGES + SINK_POOL_LIMIT - sink_used[c]) begin
       room = TXBUF_RESERVED_PAGES + SINK_POOL_LIMIT - sink_used[c];
@@ -887,13 +898,13 @@ module tb_txdma;
   always @(posedge clk) begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (!rst_n || cfg.tx_clear) begin
-        page.room_pages[c] <= '0;
+        page.room_pages[c]  <= '0;
         page.room_record[c] <= 1'b0;
       end else if (line_sink) begin
-        page.room_pages[c] <= 4'(sink_room_pages(c));
+        page.room_pages[c]  <= 4'(sink_room_pages(c));
         page.room_record[c] <= (sink_count[c] < SINK_QUEUE_FRAMES);
       end else begin
-        page.room_pages[c] <= 4'(ROOM_MAX);
+        page.room_pages[c]  <= 4'(ROOM_MAX);
         page.room_record[c] <= (rsv_window == 0) || window_hint_mask[c];
       end
     end
@@ -933,8 +944,12 @@ module tb_txdma;
         int unsigned written;
         written = (sink_lines + LINE_LIMIT - 1) / LINE_LIMIT;
         if (written > page.fr_rsv_pages) begin
-          fail($sformatf("class %0d wrote %0d pages under %0d reserved", page.fr_class, written,
-                         page.fr_rsv_pages));
+          fail($sformatf(
+               "class %0d wrote %0d pages under %0d reserved",
+               page.fr_class,
+               written,
+               page.fr_rsv_pages
+               ));
         end else begin
           used_next[page.fr_class] -= page.fr_rsv_pages - written;
         end
@@ -942,8 +957,12 @@ module tb_txdma;
         entry.pages = written;
         sink_queue[page.fr_class].push_back(entry);
         if (sink_queue[page.fr_class].size() > sink_count[page.fr_class]) begin
-          fail($sformatf("class %0d queued %0d records with %0d admitted", page.fr_class,
-                         sink_queue[page.fr_class].size(), sink_count[page.fr_class]));
+          fail($sformatf(
+               "class %0d queued %0d records with %0d admitted",
+               page.fr_class,
+               sink_queue[page.fr_class].size(),
+               sink_count[page.fr_class]
+               ));
         end
         sink_lines = 0;
       end
@@ -1012,28 +1031,29 @@ module tb_txdma;
   bit              hold_active;
   bit              hold_done;
   longint unsigned hold_start;
-  bit              full_seen       [NUM_CLASSES];
+  bit              full_seen   [NUM_CLASSES];
   int unsigned     held_reads;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       hold_active = 1'b0;
-      hold_done = 1'b0;
-      hold_start = 0;
-      held_reads = 0;
+      hold_done   = 1'b0;
+      hold_start  = 0;
+      held_reads  = 0;
       foreach (full_seen[c]) full_seen[c] = 1'b0;
       sink_hold <= '0;
     end else if (hold_mask != '0) begin
       // Hold the chosen classes from a frame count until a later count or for a time
       if (!hold_active && !hold_done && (posted >= hold_from)) begin
         hold_active = 1'b1;
-        hold_start = cycle;
-        $display("[tb_txdma] holding classes %b at cycle %0d, posted %0d", hold_mask, cycle, posted);
+        hold_start  = cycle;
+        $display("[tb_txdma] holding classes %b at cycle %0d, posted %0d", hold_mask, cycle,
+                 posted);
       end
       if (hold_active && ((hold_cycles != 0) ? (cycle - hold_start >= hold_cycles)
                                              : (posted >= hold_until))) begin
         hold_active = 1'b0;
-        hold_done = 1'b1;
+        hold_done   = 1'b1;
         $display("[tb_txdma] releasing classes %b at cycle %0d, received %0d", hold_mask, cycle,
                  received);
       end
@@ -1042,8 +1062,12 @@ module tb_txdma;
       // Note each held class once it cannot take its next frame
       for (int c = 0; c < NUM_CLASSES; c++) begin
         automatic int next = int'(sink_count[c]) - sink_queue[c].size();
-        automatic bit pages_short = (next >= 0) && (next < pending[c].size())
-            && (pending[c][next].rsv_pages > sink_room_pages(c));
+        automatic
+        bit
+        pages_short = (next >= 0) && (next < pending[c].size())
+            && (pending[c][next].rsv_pages > sink_room_pages(
+            c
+        ));
         if (hold_active && hold_mask[c] && !full_seen[c]
             && ((sink_count[c] == SINK_QUEUE_FRAMES) || pages_short)) begin
           full_seen[c] = 1'b1;
@@ -1524,8 +1548,8 @@ module tb_txdma;
             do begin
               open = '0;
               for (int r = 0; r < NUM_CLASSES; r++) begin
-                open[r] = pool[r]
-                    && (ring_used(r) + 1 + INLINE_MAX / TX_DESC_BYTES < ring_size_cfg - 1);
+                open[r] = pool[r] &&
+                    (ring_used(r) + 1 + INLINE_MAX / TX_DESC_BYTES < ring_size_cfg - 1);
               end
               if (open == '0) @(posedge clk);
             end while ((open == '0) && !producer_pause);

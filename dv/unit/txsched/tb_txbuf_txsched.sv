@@ -302,9 +302,9 @@ module tb_txbuf_txsched;
       @(negedge clk);
       page.wr_valid = 1'b0;
     end
-    page.fr_valid = 1'b1;
-    page.fr_class = CLASS_W'(entry.cls);
-    page.fr       = entry.frame;
+    page.fr_valid     = 1'b1;
+    page.fr_class     = CLASS_W'(entry.cls);
+    page.fr           = entry.frame;
     page.fr_rsv_pages = 4'(pages);
     settle_half();
     while (!page.fr_ready) begin

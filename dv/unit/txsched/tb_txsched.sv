@@ -1819,7 +1819,7 @@ module tb_txsched;
       flat_t  launch;
 
       // Every other round takes 1 ns off the window
-      win_open[5]  = 3000 * scale;
+      win_open[5] = 3000 * scale;
       win_close[5] = 3000 * scale + window - ((k % 2 == 1 && !real_engine) ? 1 : 0);
 
       // Post before the next opening, alone on the wire

@@ -31,34 +31,34 @@ module tb_txsched_gcl;
   localparam longint CATCH_UP_NS = 2_000;
 
   typedef struct {
-    bit          admin;
-    logic [7:0]  admin_gates;
-    int          len;
-    int          n_exec;
-    logic [7:0]  gates    [GCL_ENTRIES];
-    longint      interval [GCL_ENTRIES];
-    longint      start    [GCL_ENTRIES];
-    longint      cycle;
-    longint      ext;
-    longint      anchor;
-    longint      t_start;
-    longint      t_end;
-    bit          has_final;
-    longint      final_start;
-    bit          calm;
-    longint      base_sec;
-    longint      base_ns;
+    bit         admin;
+    logic [7:0] admin_gates;
+    int         len;
+    int         n_exec;
+    logic [7:0] gates[GCL_ENTRIES];
+    longint     interval[GCL_ENTRIES];
+    longint     start[GCL_ENTRIES];
+    longint     cycle;
+    longint     ext;
+    longint     anchor;
+    longint     t_start;
+    longint     t_end;
+    bit         has_final;
+    longint     final_start;
+    bit         calm;
+    longint     base_sec;
+    longint     base_ns;
   } epoch_t;
 
-  logic                   clk;
-  logic                   rst_n;
-  flat_time_t             ahead_flat;
-  logic                   ahead_stepped;
-  logic [NUM_CLASSES-1:0] gate_open;
-  logic [FLAT_NS_W-1:0]   open_ns       [NUM_CLASSES];
-  logic [FLAT_NS_W-1:0]   close_ns      [NUM_CLASSES];
-  logic [FLAT_NS_W-1:0]   window_max    [NUM_CLASSES];
-  logic                   settling;
+  logic                         clk;
+  logic                         rst_n;
+  flat_time_t                   ahead_flat;
+  logic                         ahead_stepped;
+  logic       [NUM_CLASSES-1:0] gate_open;
+  logic       [  FLAT_NS_W-1:0] open_ns       [NUM_CLASSES];
+  logic       [  FLAT_NS_W-1:0] close_ns      [NUM_CLASSES];
+  logic       [  FLAT_NS_W-1:0] window_max    [NUM_CLASSES];
+  logic                         settling;
 
   ul_cfg_if cfg ();
 
@@ -76,72 +76,72 @@ module tb_txsched_gcl;
   );
 
   // Run settings
-  string       test_name;
-  string       scenario;
-  int unsigned seed;
-  int          rounds;
-  bit          exact_checks;
-  bit          window_checks;
+  string                  test_name;
+  string                  scenario;
+  int unsigned            seed;
+  int                     rounds;
+  bit                     exact_checks;
+  bit                     window_checks;
 
   // Clock model
-  longint      ahead_ns;
-  longint unsigned ahead_frac;
-  longint unsigned incr_units;
-  longint      step_request;
-  longint      hist_ns       [HISTORY];
-  int          cycle_count;
-  int          last_step_cycle;
-  bit          step_seen;
+  longint                 ahead_ns;
+  longint unsigned        ahead_frac;
+  longint unsigned        incr_units;
+  longint                 step_request;
+  longint                 hist_ns               [    HISTORY];
+  int                     cycle_count;
+  int                     last_step_cycle;
+  bit                     step_seen;
 
   // Admin side
-  logic [7:0]  admin_gates_list    [GCL_ENTRIES];
-  logic [31:0] admin_interval_list [GCL_ENTRIES];
-  longint      admin_base_sec;
-  longint      admin_base_ns;
-  longint      admin_cycle;
-  longint      admin_ext;
-  int          admin_len;
-  logic [7:0]  admin_gates;
+  logic            [ 7:0] admin_gates_list      [GCL_ENTRIES];
+  logic            [31:0] admin_interval_list   [GCL_ENTRIES];
+  longint                 admin_base_sec;
+  longint                 admin_base_ns;
+  longint                 admin_cycle;
+  longint                 admin_ext;
+  int                     admin_len;
+  logic            [ 7:0] admin_gates;
 
   // Schedule model: epochs in time order, the last may be a pending change
-  epoch_t      epochs        [$];
-  bit          pending;
-  longint      pending_time;
-  longint      pending_ref;
-  longint      pending_commit;
-  bit          queued;
-  longint      queued_time;
-  longint      queued_ref;
-  longint      swap_time;
-  bit          instant_closes = 1'b1;
-  longint      restart_floor;
+  epoch_t                 epochs                [          $];
+  bit                     pending;
+  longint                 pending_time;
+  longint                 pending_ref;
+  longint                 pending_commit;
+  bit                     queued;
+  longint                 queued_time;
+  longint                 queued_ref;
+  longint                 swap_time;
+  bit                     instant_closes = 1'b1;
+  longint                 restart_floor;
 
   // Gates while no list runs
-  logic [7:0]  admin_seen_model;
-  logic [7:0]  admin_force_model;
-  longint      admin_due_model;
-  longint      admin_write_cycle;
-  int          build_cycle;
-  int          model_change_cycle;
-  longint      model_change_at;
+  logic            [ 7:0] admin_seen_model;
+  logic            [ 7:0] admin_force_model;
+  longint                 admin_due_model;
+  longint                 admin_write_cycle;
+  int                     build_cycle;
+  int                     model_change_cycle;
+  longint                 model_change_at;
 
   // Latest close promised for each class while its gate was open
-  longint      promised      [NUM_CLASSES];
-  longint      promised_from [NUM_CLASSES];
-  int          model_version;
-  int          last_change_cycle;
+  longint                 promised              [NUM_CLASSES];
+  longint                 promised_from         [NUM_CLASSES];
+  int                     model_version;
+  int                     last_change_cycle;
 
   // Results
-  int          errors;
-  longint      checks_safe;
-  longint      checks_exact;
-  longint      checks_open;
-  longint      checks_opening;
-  int          oper_reads;
-  bit          exact_after_settle;
-  bit          settle_seen;
-  int          settle_length;
-  int          settle_longest;
+  int                     errors;
+  longint                 checks_safe;
+  longint                 checks_exact;
+  longint                 checks_open;
+  longint                 checks_opening;
+  int                     oper_reads;
+  bit                     exact_after_settle;
+  bit                     settle_seen;
+  int                     settle_length;
+  int                     settle_longest;
 
   initial begin
     clk = 1'b0;
@@ -158,11 +158,11 @@ module tb_txsched_gcl;
 
   always @(posedge clk) begin
     longint unsigned sum;
-    cycle_count <= cycle_count + 1;
+    cycle_count   <= cycle_count + 1;
     ahead_stepped <= 1'b0;
     if (step_request != 0) begin
-      ahead_ns      = ahead_ns + step_request;
-      step_request  = 0;
+      ahead_ns     = ahead_ns + step_request;
+      step_request = 0;
       ahead_stepped <= 1'b1;
       last_step_cycle = cycle_count + 1;
       step_seen = 1'b1;
@@ -175,7 +175,7 @@ module tb_txsched_gcl;
       ahead_frac = sum & 64'hFFFF_FFFF;
     end
     ahead_flat <= '{ns: FLAT_NS_W'(ahead_ns), frac: FRAC_W'(ahead_frac)};
-    hist_ns[(cycle_count + 1) % HISTORY] = ahead_ns;
+    hist_ns[(cycle_count+1)%HISTORY] = ahead_ns;
   end
 
   // Admin list read port, one cycle like the register file
@@ -308,7 +308,7 @@ module tb_txsched_gcl;
         cycle_start = cycle_start - epochs[e].cycle;
         entry = epochs[e].n_exec - 1;
       end else begin
-        if (e == 0 || epochs[e - 1].admin) return run_start;
+        if (e == 0 || epochs[e-1].admin) return run_start;
         if (!final_calm(e - 1)) return PAST;
         e = e - 1;
         locate(e, run_start - 1, cycle_start, entry);
@@ -338,11 +338,12 @@ module tb_txsched_gcl;
           best = epochs[e].start[i] - open_from;
         end
         any_closed = 1'b1;
-        open_from = entry_end_offset(e, i);
+        open_from  = entry_end_offset(e, i);
       end
     end
     if (!any_closed) return NEVER;
-    if (epochs[e].cycle - open_from + first_close > best) best = epochs[e].cycle - open_from + first_close;
+    if (epochs[e].cycle - open_from + first_close > best)
+      best = epochs[e].cycle - open_from + first_close;
     return best;
   endfunction
 
@@ -442,7 +443,7 @@ module tb_txsched_gcl;
     last = epochs.size() - 1;
     epochs[last].t_end = pending_time;
     if (!epochs[last].admin) begin
-      epochs[last].has_final = 1'b1;
+      epochs[last].has_final   = 1'b1;
       epochs[last].final_start = final_start_for(last, pending_time, commit_ahead + LEAD);
     end
     epochs.push_back(ep);
@@ -478,8 +479,7 @@ module tb_txsched_gcl;
   function automatic bit model_locked(longint at);
     longint ext;
     if (!pending || !dut.known) return 1'b0;
-    ext = epochs[epochs.size() - (queued ? 3 : 2)].admin ? 0
-          : epochs[epochs.size() - (queued ? 3 : 2)].ext;
+    ext = epochs[epochs.size()-(queued?3 : 2)].admin ? 0 : epochs[epochs.size()-(queued?3 : 2)].ext;
     return at + ext + LOCK_LEAD >= pending_time;
   endfunction
 
@@ -495,8 +495,16 @@ module tb_txsched_gcl;
         limit = (promised[c] < at + PROMISE_SPAN) ? promised[c] : at + PROMISE_SPAN;
         instant_closes = 1'b0;
         if (model_close(c, from_ns) < limit) begin
-          report_error($sformatf("%s at %0d closes class %0d at %0d, but it was promised open to %0d",
-                                 cause, at, c, model_close(c, from_ns), promised[c]));
+          report_error($sformatf(
+                       "%s at %0d closes class %0d at %0d, but it was promised open to %0d",
+                       cause,
+                       at,
+                       c,
+                       model_close(
+                           c, from_ns
+                       ),
+                       promised[c]
+                       ));
         end
         instant_closes = 1'b1;
         promised[c] = limit;
@@ -558,7 +566,7 @@ module tb_txsched_gcl;
   always @(posedge clk) begin
     longint previous;
     if (rst_n) begin
-      previous = hist_ns[(cycle_count - 1) % HISTORY];
+      previous = hist_ns[(cycle_count-1)%HISTORY];
       if (previous >= swap_time) swap_time = PAST;
       if (pending && previous + LEAD >= pending_time) begin
         if (queued) build_cycle = cycle_count;
@@ -591,9 +599,9 @@ module tb_txsched_gcl;
       end else if (cfg.gcl_commit) begin
         build_cycle = cycle_count;
         model_commit(longint'(ahead_flat.ns));
-        $display("%s: commit at %0d, %0d entries, cycle %0d ns, extension %0d, change at %0d (ref %0d)",
-                 test_name, ahead_flat.ns, admin_len, admin_cycle, admin_ext, pending_time,
-                 pending_ref);
+        $display(
+            "%s: commit at %0d, %0d entries, cycle %0d ns, extension %0d, change at %0d (ref %0d)",
+            test_name, ahead_flat.ns, admin_len, admin_cycle, admin_ext, pending_time, pending_ref);
         check_promises(longint'(ahead_flat.ns), "commit");
       end
     end
@@ -623,7 +631,7 @@ module tb_txsched_gcl;
       report_error("settling before any step");
     end
     if (rst_n && cycle_count > 16) begin
-      now_ns = hist_ns[cycle_count % HISTORY];
+      now_ns = hist_ns[cycle_count%HISTORY];
 
       // The promise: open from the opening up to the close. A window that opens at the instant
       // of a zero-length closing entry is open from that instant on.
@@ -634,17 +642,37 @@ module tb_txsched_gcl;
           instant_closes = 1'b0;
           from_ns = (longint'(open_ns[c]) > now_ns) ? longint'(open_ns[c]) : now_ns;
           if (longint'(open_ns[c]) > dut_close(c)) begin
-            report_error($sformatf("class %0d opens at %0d, after its close %0d", c,
-                                   open_ns[c], dut_close(c)));
-          end else if (longint'(open_ns[c]) < dut_close(c)
-                       && !model_gate(c, longint'(open_ns[c]))) begin
-            report_error($sformatf("class %0d reported open from %0d but the model has it closed",
-                                   c, open_ns[c]));
-          end else if (dut_close(c) <= now_ns && longint'(open_ns[c]) < dut_close(c)
-                       && model_close(c, longint'(open_ns[c])) < dut_close(c)) begin
-            report_error($sformatf("class %0d reported open from %0d to %0d, the model closes it at %0d",
-                                   c, open_ns[c], dut_close(c),
-                                   model_close(c, longint'(open_ns[c]))));
+            report_error($sformatf(
+                         "class %0d opens at %0d, after its close %0d", c, open_ns[c], dut_close(c)
+                         ));
+          end else if (longint'(open_ns[c]) < dut_close(
+                  c
+              ) && !model_gate(
+                  c, longint'(open_ns[c])
+              )) begin
+            report_error(
+                $sformatf(
+                "class %0d reported open from %0d but the model has it closed", c, open_ns[c]));
+          end else if (dut_close(
+                  c
+              ) <= now_ns && longint'(open_ns[c]) < dut_close(
+                  c
+              ) && model_close(
+                  c, longint'(open_ns[c])
+              ) < dut_close(
+                  c
+              )) begin
+            report_error($sformatf(
+                         "class %0d reported open from %0d to %0d, the model closes it at %0d",
+                         c,
+                         open_ns[c],
+                         dut_close(
+                             c
+                         ),
+                         model_close(
+                             c, longint'(open_ns[c])
+                         )
+                         ));
           end
           if (dut_close(c) > from_ns) begin
             checks_safe++;
@@ -659,13 +687,32 @@ module tb_txsched_gcl;
               promised[c] = model_change_at + PROMISE_SPAN;
             end
             if (!model_gate(c, from_ns)) begin
-              report_error($sformatf("class %0d open at %0d but the model has it closed (close %0d)",
-                                     c, from_ns, dut_close(c)));
-            end else if (dut_close(c) > model_close(c, from_ns)
-                         && (cycle_count - model_change_cycle > DELAY + 1
-                             || model_close(c, from_ns) < now_ns + PROMISE_SPAN)) begin
-              report_error($sformatf("class %0d close %0d after the model's close %0d at %0d", c,
-                                     dut_close(c), model_close(c, from_ns), from_ns));
+              report_error($sformatf(
+                           "class %0d open at %0d but the model has it closed (close %0d)",
+                           c,
+                           from_ns,
+                           dut_close(
+                               c
+                           )
+                           ));
+            end else if (dut_close(
+                    c
+                ) > model_close(
+                    c, from_ns
+                ) && (cycle_count - model_change_cycle > DELAY + 1 || model_close(
+                    c, from_ns
+                ) < now_ns + PROMISE_SPAN)) begin
+              report_error($sformatf(
+                           "class %0d close %0d after the model's close %0d at %0d",
+                           c,
+                           dut_close(
+                               c
+                           ),
+                           model_close(
+                               c, from_ns
+                           ),
+                           from_ns
+                           ));
             end
           end
           instant_closes = 1'b1;
@@ -684,14 +731,13 @@ module tb_txsched_gcl;
       end
 
       // Exact tracking while every entry is long enough
-      then_ns = hist_ns[(cycle_count - DELAY) % HISTORY] + LEAD;
+      then_ns = hist_ns[(cycle_count-DELAY)%HISTORY] + LEAD;
       then_epoch = epoch_at(then_ns);
       calm_lists = epochs[then_epoch].calm && epochs[epoch_at(now_ns)].calm;
-      calm_final = !epochs[then_epoch].has_final || final_calm(then_epoch)
-                   || then_ns < epochs[then_epoch].final_start;
-      calm_before = (then_epoch == 0)
-                    || (epochs[then_epoch - 1].calm && final_calm(then_epoch - 1))
-                    || then_ns - epochs[then_epoch].t_start > CATCH_UP_NS;
+      calm_final = !epochs[then_epoch].has_final || final_calm(then_epoch) ||
+          then_ns < epochs[then_epoch].final_start;
+      calm_before = (then_epoch == 0) || (epochs[then_epoch-1].calm && final_calm(then_epoch - 1))
+          || then_ns - epochs[then_epoch].t_start > CATCH_UP_NS;
       calm_steps = (cycle_count - last_step_cycle > CATCH_UP)
                    || (exact_after_settle && settle_seen
                        && cycle_count - last_step_cycle > DELAY);
@@ -702,23 +748,36 @@ module tb_txsched_gcl;
         for (int c = 0; c < NUM_CLASSES; c++) begin
           expected_open = model_gate(c, then_ns);
           if (gate_open[c] != expected_open) begin
-            report_error($sformatf("class %0d gate %0b, model %0b at %0d", c, gate_open[c],
-                                   expected_open, then_ns));
+            report_error(
+                $sformatf(
+                "class %0d gate %0b, model %0b at %0d", c, gate_open[c], expected_open, then_ns));
           end else if (expected_open) begin
             expected_close = model_opening(c, then_ns);
             if (expected_close > restart_floor) begin
               checks_opening++;
               if (longint'(open_ns[c]) != expected_close) begin
-                report_error($sformatf("class %0d opening %0d, model %0d at %0d", c, open_ns[c],
-                                       expected_close, then_ns));
+                report_error($sformatf(
+                             "class %0d opening %0d, model %0d at %0d",
+                             c,
+                             open_ns[c],
+                             expected_close,
+                             then_ns
+                             ));
               end
             end
             expected_close = model_close(c, then_ns);
             if (!(pending && expected_close >= pending_ref)) begin
               checks_exact++;
               if (dut_close(c) != expected_close) begin
-                report_error($sformatf("class %0d close %0d, model %0d at %0d", c, dut_close(c),
-                                       expected_close, then_ns));
+                report_error($sformatf(
+                             "class %0d close %0d, model %0d at %0d",
+                             c,
+                             dut_close(
+                                 c
+                             ),
+                             expected_close,
+                             then_ns
+                             ));
               end
             end
           end
@@ -728,9 +787,10 @@ module tb_txsched_gcl;
       // Longest windows: the larger of both lists while a change is pending, and none while the
       // pending list may still be being built
       if (!window_checks) begin
-      end else if (pending && now_ns + LEAD < pending_time && !epochs[epoch_at(now_ns + LEAD)].admin
-          && cycle_count - last_change_cycle > 16
-          && cycle_count - last_step_cycle > CATCH_UP) begin
+      end else if (pending && now_ns + LEAD < pending_time && !epochs[epoch_at(
+              now_ns+LEAD
+          )].admin && cycle_count - last_change_cycle > 16 &&
+              cycle_count - last_step_cycle > CATCH_UP) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
           longint old_window;
           longint new_window;
@@ -740,21 +800,30 @@ module tb_txsched_gcl;
           expected_close = (old_window > new_window) ? old_window : new_window;
           got = (window_max[c] == '1) ? NEVER : longint'(window_max[c]);
           if (got != expected_close && !(got == NEVER && cycle_count - build_cycle < BUILD_MAX)) begin
-            report_error($sformatf("class %0d window %0d while pending, model %0d", c, got,
-                                   expected_close));
+            report_error($sformatf(
+                         "class %0d window %0d while pending, model %0d", c, got, expected_close));
           end
         end
-      end else if (!pending && epoch_at(hist_ns[(cycle_count - 16) % HISTORY] + LEAD) == epoch_at(now_ns + LEAD)
-          && cycle_count - last_change_cycle > 16 && cycle_count - last_step_cycle > CATCH_UP
-          && (epoch_at(now_ns + LEAD) == 0
-              || (epochs[epoch_at(now_ns + LEAD) - 1].calm && final_calm(epoch_at(now_ns + LEAD) - 1))
-              || now_ns + LEAD - epochs[epoch_at(now_ns + LEAD)].t_start > CATCH_UP_NS)) begin
+      end else if (!pending && epoch_at(
+              hist_ns[(cycle_count-16)%HISTORY] + LEAD
+          ) == epoch_at(
+              now_ns + LEAD
+          ) && cycle_count - last_change_cycle > 16 && cycle_count - last_step_cycle > CATCH_UP &&
+              (epoch_at(
+              now_ns + LEAD
+          ) == 0 || (epochs[epoch_at(
+              now_ns+LEAD
+          )-1].calm && final_calm(
+              epoch_at(now_ns + LEAD) - 1
+          )) || now_ns + LEAD - epochs[epoch_at(
+              now_ns+LEAD
+          )].t_start > CATCH_UP_NS)) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
-          expected_close = epochs[epoch_at(now_ns + LEAD)].admin ? NEVER
-                           : model_window(epoch_at(now_ns + LEAD), c);
+          expected_close = epochs[epoch_at(now_ns+LEAD)].admin ? NEVER :
+              model_window(epoch_at(now_ns + LEAD), c);
           if ((window_max[c] == '1 ? NEVER : longint'(window_max[c])) != expected_close) begin
-            report_error($sformatf("class %0d window %0d, model %0d", c, window_max[c],
-                                   expected_close));
+            report_error($sformatf(
+                         "class %0d window %0d, model %0d", c, window_max[c], expected_close));
           end
         end
       end
@@ -770,10 +839,11 @@ module tb_txsched_gcl;
   // Print the model's epochs next to the engine's position
   function automatic void dump_model();
     for (int e = 0; e < epochs.size(); e++) begin
-      $display("  epoch %0d: admin %0b start %0d end %0d anchor %0d cycle %0d ext %0d final %0b at %0d, %0d executed of %0d",
-               e, epochs[e].admin, epochs[e].t_start, epochs[e].t_end, epochs[e].anchor,
-               epochs[e].cycle, epochs[e].ext, epochs[e].has_final, epochs[e].final_start,
-               epochs[e].n_exec, epochs[e].len);
+      $display(
+          "  epoch %0d: admin %0b start %0d end %0d anchor %0d cycle %0d ext %0d final %0b at %0d, %0d executed of %0d",
+          e, epochs[e].admin, epochs[e].t_start, epochs[e].t_end, epochs[e].anchor,
+          epochs[e].cycle, epochs[e].ext, epochs[e].has_final, epochs[e].final_start,
+          epochs[e].n_exec, epochs[e].len);
       for (int i = 0; i < epochs[e].n_exec && i < 6; i++) begin
         $display("    entry %0d: start %0d gates %0h", i, epochs[e].start[i], epochs[e].gates[i]);
       end
@@ -806,10 +876,14 @@ module tb_txsched_gcl;
     average = (cycle + len - 1) / len;
     for (int i = 0; i < len; i++) begin
       admin_gates_list[i] = 8'($urandom);
-      case ($urandom_range(0, 9))
+      case ($urandom_range(
+          0, 9
+      ))
         0: value = 0;
         1, 2: value = $urandom_range(1, 4);
-        default: value = $urandom_range(1, int'(2 * average < 64'd2_000_000_000 ? 2 * average : 64'd2_000_000_000));
+        default:
+        value = $urandom_range(
+            1, int'(2 * average < 64'd2_000_000_000 ? 2 * average : 64'd2_000_000_000));
       endcase
       if (value == 0 && !zero_entries) value = 1;
       if (value < 6 && !short_entries) value = 6 + $urandom_range(0, 20);
@@ -866,9 +940,14 @@ module tb_txsched_gcl;
       expect_interval = 32'(epochs[e].interval[index]);
     end
     if (cfg.gcl_oper_rd_gates != expect_gates || cfg.gcl_oper_rd_interval != expect_interval) begin
-      report_error($sformatf("operational entry %0d reads %0h/%0d, model %0h/%0d", index,
-                             cfg.gcl_oper_rd_gates, cfg.gcl_oper_rd_interval, expect_gates,
-                             expect_interval));
+      report_error($sformatf(
+                   "operational entry %0d reads %0h/%0d, model %0h/%0d",
+                   index,
+                   cfg.gcl_oper_rd_gates,
+                   cfg.gcl_oper_rd_interval,
+                   expect_gates,
+                   expect_interval
+                   ));
     end
     oper_reads++;
     @(posedge clk);
@@ -879,15 +958,21 @@ module tb_txsched_gcl;
     // Pending stays set from the swap until time ahead reaches the change
     if (cfg.gcl_pending != (want_pending || (ahead_ns < swap_time))
         || cfg.gcl_running != want_running) begin
-      report_error($sformatf("status pending %0b running %0b, expected %0b %0b", cfg.gcl_pending,
-                             cfg.gcl_running, want_pending || (ahead_ns < swap_time),
-                             want_running));
+      report_error($sformatf(
+                   "status pending %0b running %0b, expected %0b %0b",
+                   cfg.gcl_pending,
+                   cfg.gcl_running,
+                   want_pending || (ahead_ns < swap_time),
+                   want_running
+                   ));
     end
   endtask
 
   function automatic longint pick_cycle(bit tiny);
     if (tiny) return longint'($urandom_range(1, 40));
-    case ($urandom_range(0, 3))
+    case ($urandom_range(
+        0, 3
+    ))
       0: return longint'($urandom_range(1_000, 5_000));
       1: return longint'($urandom_range(5_000, 50_000));
       2: return longint'($urandom_range(50_000, 250_000));
@@ -903,13 +988,18 @@ module tb_txsched_gcl;
     longint now_ns;
     now_ns = ahead_ns;
     for (int attempt = 0; attempt < 64; attempt++) begin
-      if (past) base = now_ns - longint'($urandom_range(0, 2_000_000)) * longint'($urandom_range(1, 1000));
+      if (past)
+        base = now_ns - longint'($urandom_range(0, 2_000_000)) * longint'($urandom_range(1, 1000));
       else base = now_ns + COMMIT_LEAD + longint'($urandom_range(0, 400_000));
       if (base < 0) base = 0;
       change = change_time_for(base, cycle, now_ns + 8 + COMMIT_LEAD);
       ep = pending ? epochs.size() - 2 : epochs.size() - 1;
       if (epochs[ep].admin) return base;
-      if (final_start_for(ep, change, now_ns) == final_start_for(ep, change, now_ns + KNOWN_LATE_NS))
+      if (final_start_for(
+              ep, change, now_ns
+          ) == final_start_for(
+              ep, change, now_ns + KNOWN_LATE_NS
+          ))
         return base;
     end
     return now_ns + 10_000_000;
@@ -920,7 +1010,7 @@ module tb_txsched_gcl;
     longint ext;
     int len;
     cycle = pick_cycle(tiny);
-    len = $urandom_range(1, 128);
+    len   = $urandom_range(1, 128);
     if ($urandom_range(0, 3) == 0) len = $urandom_range(1, 4);
     ext = ($urandom_range(0, 1) == 0) ? 0 : longint'($urandom_range(0, int'(cycle)));
     load_list(cycle, ext, len, pick_base(past, cycle, ext), short_entries, short_entries);
@@ -954,7 +1044,7 @@ module tb_txsched_gcl;
       longint cycle;
       longint ext;
       cycle = pick_cycle(1'b0) / 8 + 2_000;
-      ext = longint'($urandom_range(0, 40_000));
+      ext   = longint'($urandom_range(0, 40_000));
       load_list(cycle, ext, $urandom_range(1, 40), pick_base($urandom_range(0, 1), cycle, ext),
                 1'b0, 1'b0);
       commit();
@@ -971,7 +1061,9 @@ module tb_txsched_gcl;
       random_list($urandom_range(0, 1), 1'b0, 1'b0);
       commit();
       wait_cycles($urandom_range(1, 400));
-      case ($urandom_range(0, 2))
+      case ($urandom_range(
+          0, 2
+      ))
         0: begin
           admin_write();
           wait_cycles(8);
@@ -1004,21 +1096,21 @@ module tb_txsched_gcl;
     if (after_swap) begin
       // Commit after the swap but before time ahead reaches the change, where the reference is
       // taken from the change time as for a commit that waits
-      while (hist_ns[cycle_count % HISTORY] + LEAD < change + 8) @(negedge clk);
+      while (hist_ns[cycle_count%HISTORY] + LEAD < change + 8) @(negedge clk);
     end else begin
-      while (hist_ns[cycle_count % HISTORY] + LEAD + 12 < change) @(negedge clk);
+      while (hist_ns[cycle_count%HISTORY] + LEAD + 12 < change) @(negedge clk);
     end
     cfg.gcl_commit = 1'b1;
     @(negedge clk);
     cfg.gcl_commit = 1'b0;
     last_change_cycle = cycle_count;
     if (after_swap) begin
-      if (hist_ns[cycle_count % HISTORY] >= change) begin
+      if (hist_ns[cycle_count%HISTORY] >= change) begin
         report_error("the commit after the swap came after time ahead reached the change");
       end
       if (dut.queued) report_error("a commit after the swap waited for it");
       $display("%s: commit at %0d after the swap of the change at %0d", test_name,
-               hist_ns[cycle_count % HISTORY], change);
+               hist_ns[cycle_count%HISTORY], change);
     end else if (!dut.queued) begin
       report_error("a commit right before the swap did not wait for it");
     end
@@ -1033,7 +1125,9 @@ module tb_txsched_gcl;
     commit();
     wait_until_ns(pending_time + 50_000);
     for (int round = 0; round < rounds; round++) begin
-      case ($urandom_range(0, 3))
+      case ($urandom_range(
+          0, 3
+      ))
         0: step(longint'($urandom_range(1, 200)));
         1: step(-longint'($urandom_range(1, 200)));
         2: step(longint'($urandom_range(1, 50_000_000)));
@@ -1079,8 +1173,8 @@ module tb_txsched_gcl;
                             longint intervals[$]);
     load_list(cycle, 0, len, base, 1'b1, 1'b1);
     for (int i = 0; i < len; i++) begin
-      admin_gates_list[i] = gates[i % gates.size()];
-      admin_interval_list[i] = 32'(intervals[i % intervals.size()]);
+      admin_gates_list[i] = gates[i%gates.size()];
+      admin_interval_list[i] = 32'(intervals[i%intervals.size()]);
     end
   endtask
 
@@ -1101,7 +1195,8 @@ module tb_txsched_gcl;
     wait_until_ns(pending_time + 3_000);
 
     $display("%s: zero-length closing entries inside a window", test_name);
-    load_fixed(10_000, ahead_ns + 5_000, 4, '{8'hFF, 8'h00, 8'hFF, 8'h7E}, '{3_000, 0, 4_000, 3_000});
+    load_fixed(10_000, ahead_ns + 5_000, 4, '{8'hFF, 8'h00, 8'hFF, 8'h7E},
+               '{3_000, 0, 4_000, 3_000});
     commit();
     wait_until_ns(pending_time + 40_000);
 
@@ -1193,7 +1288,9 @@ module tb_txsched_gcl;
     set_admin_gates(8'hFF);
     wait_cycles(100);
     for (int round = 0; round < rounds; round++) begin
-      case ($urandom_range(0, 3))
+      case ($urandom_range(
+          0, 3
+      ))
         0: set_admin_gates(8'hDF);
         1: set_admin_gates(8'hFF);
         2: set_admin_gates(8'($urandom));
@@ -1218,8 +1315,7 @@ module tb_txsched_gcl;
     commit();
     wait_until_ns(pending_time + 20_000);
     for (int round = 0; round < 4; round++) begin
-      load_fixed(100_000, ahead_ns + 100_000, 3, '{8'hC0, 8'h3F, 8'h80},
-                 '{20_000, 60_000, 20_000});
+      load_fixed(100_000, ahead_ns + 100_000, 3, '{8'hC0, 8'h3F, 8'h80}, '{20_000, 60_000, 20_000});
       commit();
       wait_until_ns(pending_time - 10_000);
       if (round % 2 == 1) begin
@@ -1339,7 +1435,7 @@ module tb_txsched_gcl;
     ahead_stepped          = 1'b0;
     ahead_flat             = '{ns: FLAT_NS_W'(ahead_ns), frac: '0};
 
-    rst_n = 1'b0;
+    rst_n                  = 1'b0;
     repeat (6) @(posedge clk);
     rst_n <= 1'b1;
     repeat (4) @(posedge clk);
@@ -1357,7 +1453,7 @@ module tb_txsched_gcl;
       "nolist":    run_nolist();
       "window":    run_pending_window();
       "settle":    run_settle();
-      default: report_error($sformatf("unknown scenario %s", scenario));
+      default:     report_error($sformatf("unknown scenario %s", scenario));
     endcase
     wait_cycles(200);
 

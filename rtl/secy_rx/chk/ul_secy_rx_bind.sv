@@ -43,19 +43,19 @@ bind ul_secy_rx_commit ul_secy_rx_pn_chk u_pn_chk (
 );
 
 bind ul_secy_rx_commit ul_secy_rx_commit_chk u_commit_chk (
-  .clk             (clk),
-  .rst_n           (rst_n),
-  .check           (state == COMMIT_CHECK),
-  .decide          (state == COMMIT_DECIDE),
-  .validate_frames (validate_frames),
-  .verdict         (verdict),
-  .xpn             (ul_pkg::suite_is_xpn(frame.suite)),
-  .late            (late_raw),
-  .icv_ok          (icv_ok),
-  .full_pn         (full_pn),
-  .check_full      (check_full),
-  .lowest_pn       (lowest_pn),
-  .next_pn         (sa_next)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .check          (state == COMMIT_CHECK),
+    .decide         (state == COMMIT_DECIDE),
+    .validate_frames(validate_frames),
+    .verdict        (verdict),
+    .xpn            (ul_pkg::suite_is_xpn(frame.suite)),
+    .late           (late_raw),
+    .icv_ok         (icv_ok),
+    .full_pn        (full_pn),
+    .check_full     (check_full),
+    .lowest_pn      (lowest_pn),
+    .next_pn        (sa_next)
 );
 
 bind ul_secy_rx_ram_fifo ul_secy_rx_ram_fifo_chk #(

@@ -3,25 +3,27 @@
 module ul_secy_rx_commit_chk
   import ul_pkg::*;
 (
-  input logic        clk,
-  input logic        rst_n,
-  input logic        check,
-  input logic        decide,
-  input validate_e   validate_frames,
-  input rx_verdict_e verdict,
-  input logic        xpn,
-  input logic        late,
-  input logic        icv_ok,
-  input logic [63:0] full_pn,
-  input logic [63:0] check_full,
-  input logic [63:0] lowest_pn,
-  input logic [63:0] next_pn
+    input logic               clk,
+    input logic               rst_n,
+    input logic               check,
+    input logic               decide,
+    input validate_e          validate_frames,
+    input rx_verdict_e        verdict,
+    input logic               xpn,
+    input logic               late,
+    input logic               icv_ok,
+    input logic        [63:0] full_pn,
+    input logic        [63:0] check_full,
+    input logic        [63:0] lowest_pn,
+    input logic        [63:0] next_pn
 );
 
   // Verdicts that the mode allows, one bin each. OVERRUN is never a commit verdict, and a
   // plain cross would add the combinations that the receive rules exclude.
   covergroup cg_rx_verdict @(posedge clk iff (rst_n && decide));
-    cp_mode_verdict: coverpoint {validate_frames, verdict} {
+    cp_mode_verdict: coverpoint {
+      validate_frames, verdict
+    } {
       bins strict_ok = {{VALIDATE_STRICT, RX_V_OK}};
       bins strict_delayed = {{VALIDATE_STRICT, RX_V_DELAYED}};
       bins strict_late = {{VALIDATE_STRICT, RX_V_LATE}};
