@@ -6,7 +6,13 @@ Each line names an open point and its reason. A test listed in ``dv/known_failin
 Failing tests
 -------------
 
-- None. ``dv/known_failing.list`` is empty.
+- None on the simulator. ``dv/known_failing.list`` is empty.
+- ``throughput`` (seed 7), ``txdma_rate_mixed_short`` (seed 16) and ``time_pins_traffic`` (seed 77) fail on the Verilator build of ``make coverage`` and pass on the simulator. They are listed with their reasons in ``dv/known_failing_verilator.list``, which only ``make coverage`` reads. The two simulators draw different random streams from the same seed. The cause in ``time_pins_traffic`` is not found, and a race in the testbench is possible.
+
+Missed targets
+--------------
+
+- Transmit throughput misses 25 Gb/s on some random streams. The Verilator run of ``throughput`` at seed 7 took 26,027 cycles where line rate allows 25,924, and ``txdma_rate_mixed_short`` gave 24.90 Gb/s on Verilator at seed 16 and 24.75 Gb/s and 24.96 Gb/s on the simulator at seeds 101 and 103. The cause has not been found.
 
 Limits of the design
 --------------------
@@ -34,8 +40,19 @@ Verification gaps
 - One mutant row is waived (36 in ``ul_txsched_gcl_change``), with its reason in ``dv/mutants/waived.tsv``. Its fault only makes a change time known 69 cycles later, within the bound of 420 cycles that the specification gives, which no test from the model can observe. Rows 23 and 27 in ``ul_secy_rx_parse`` change the parse state only between frames, where the receive MAC never delivers a word, so they are caught by a bound assertion on the parse state and not by a difference at the ports.
 - The second draw of mutant rows (32 to 43) fell on the gate-list engine, the credit-based shaper and the counter bank. No mutant row lies in ``ul_txsched_gate``, the counter paths of the SecYs or the time pins of ``ul_phc``.
 - The two-state runs did not catch a read one past the end of an array in the counter bank, so ``lib_cnt_bank_four_state`` runs that test again in four states from X. Every other test runs from a two-state random start only.
-- The top-level testbench builds on Verilator in about 9 minutes on 8 cores (19 CPU minutes), so CI runs only ``smoke``, ``macsec_bidir`` and ``launch_exact`` of the top-level tests on it.
-- No make target measures line and branch coverage yet, and the proofs in ``dv/formal`` are run by ``make formal`` outside CI.
+- The top-level testbench takes about 38 CPU minutes to build on Verilator with coverage, most of it in the C++ of the test tasks, and CI as a whole was measured at about 165 CPU minutes on a loaded machine. That is above a budget of about 2.5 CPU hours for a 2-core machine to finish well inside two hours.
+- No bound checker asserts the 16-bit Karatsuba split on its own. ``ul_gf128_mul_chk`` (``a_product``) checks the whole 128-bit product that the split builds.
+- Coverage exclusions are empty, so unreachable code (the ``rcon`` function of ``ul_aes_stage``, which runs only at elaboration, and the ``default`` arms of complete state cases) counts as uncovered.
+- The SFD timestamp carry into the seconds in ``ul_txmac_ts`` is reached by no test.
+- The credit limits of shaper 1 are reached only by the unit tests of the shaper (``txsched_cbs_limits``), not at the top level.
+- Transmit completion status 7 (ABORTED) is in the completion record, but no rule of the specification produces it, so it has no cover point.
+- The cover point for a gate closing at the end of a gap counts a gated frame whose span ends within two words of the close. The bytes on the wire end earlier by the span margin.
+- ``b2b_sc_an`` commits its AN change before the first frame of SC 3 is released, so every SC 3 frame leaves with AN 2. ``cover_an_switch`` covers an AN switch between back-to-back frames.
+- The common transmit PN check takes each frame's PN from the encoding SA as it is when the check runs, so it cannot check an SC that switches back to an AN it used before. ``cover_an_switch`` checks its PNs per SA.
+- The specification does not say whether receive descriptors fetched before a ring is disabled are kept when it is enabled again. The design keeps them.
+- The include fragments (``.svh``) are not formatted, because the formatter reads each file alone and would take away the indentation of the module body they belong to.
+- The gate-level run (``make gatesim``) uses the synthesized ``ul_top`` netlist with cell timing off, not a routed netlist. Only ``smoke``, ``smoke_10g``, ``macsec_bidir`` and ``hard_reset`` were run on it, outside CI. Its check covers valids, readies, ``wlast``, ``wstrb``, ``xgmii_txc``, ``xgmii_tx_valid``, interrupts and time pins, not addresses, data or response codes.
+- The RTL regression starts from a two-state random state, so RTL that relies on ``if (X)`` taking the else branch is found only by the gate-level run. Two such places were fixed (``ul_axi_arb`` write strobes and last, and ``ul_txdma_cpl`` retire), and logic that the four gate-level tests do not reach may hold others. Synthesis gives a fixed power-up value to 1,183 register bits that no reset sets and that hold a constant, so the gate-level run cannot show X on them.
 - ``qbv_random`` aims one gated launch time in four at an opening of its class, but lists that give the class no opening before the end of a run leave fewer. The listed seeds placed 182 of 933 (about 20 %).
 - The test model accepts either outcome for Qbv decisions in the 393 cycles after a step or set while a list runs, and within about 40 ns of time ahead around a cancel or replace of a known change. It does not use the exact report cycles w + 3 to w + 7 of a cancel or replace.
 - The test model does not model a forward or backward slew in the gate check, and no top-level test runs a slew with gated frames, so the slew allowance K and the slew distances of the release rules are not checked at the top level (the unit tests ``txsched_slew_*`` run slews through the scheduler).
