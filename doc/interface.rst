@@ -1689,7 +1689,7 @@ Verification
 Coverage
 ~~~~~~~~
 
-``make coverage`` runs every test of ``dv/tests/regress`` on one Verilator build of each testbench with line, branch and user coverage, merges the data files of all tests and reports lines and branches per unit of ``rtl/``. The bound checkers in ``rtl/*/chk`` and the memory models in ``rtl/lib/macros`` are not counted. The target fails when lines or branches in total fall below 90%, when a test fails or does not run, when a data file is missing or has a line that cannot be read, and when a cover point of ``dv/coverage/cover_points.txt`` has a bin with no hits or is absent from the data. A test in ``dv/known_failing.list`` is run and reported but does not fail the target.
+``make coverage`` runs every test of ``dv/tests/regress`` on one Verilator build of each testbench with line, branch and user coverage, merges the data files of all tests and reports lines and branches per unit of ``rtl/``. The bound checkers in ``rtl/*/chk`` and the memory models in ``rtl/lib/macros`` are not counted. The target fails when lines or branches in total fall below 90%, when a test fails or does not run, when a data file is missing or has a line that cannot be read, and when a cover point of ``dv/coverage/cover_points.txt`` has a bin with no hits or is absent from the data. A test in ``dv/known_failing.list``, or in ``dv/known_failing_verilator.list`` for a failure seen only on Verilator, is run and reported but does not fail the target.
 
 A line or branch is excluded only when no input can reach it. Each exclusion is a line of ``dv/coverage/exclusions.txt`` with the file, the line or range and the reason, and the report prints how many lines and branches the exclusions took out.
 
@@ -1718,7 +1718,7 @@ Proofs
      - ``dv/formal/secy_rx/pn.sby``
      - 20 (k-induction)
      - ``ul_secy_rx_pn_chk``, at every commit
-   * - No frame byte crosses a gate close
+   * - The gate check passes a frame exactly under the rule of "Release rules", and no closed nanosecond lies in the span from U to E of a frame that passes, for every engine report that keeps its promise. The proof takes class 0, which stands for every class because the check is one loop body over the classes
      - ``dv/formal/gate/gate.sby``
      - 14 (k-induction)
-     - ``ul_txsched_chk`` (``a_gate_release``), on every release
+     - ``ul_txsched_chk``, on every Qbv release: ``a_gate_release`` (the span in the window), ``a_gate_opening`` (the opening against the SFD allowance) and ``a_gate_lead`` (the report's lead time 17 to 29 ns after the slot)
