@@ -14,6 +14,7 @@ TEST         ?=
 SEED         ?=
 UNITS        ?= phc csr txdma txbuf txsched secy_tx gcm txmac rxmac secy_rx rxdma
 SYNTH_UNITS  ?= phc csr txdma txbuf txsched secy_tx gcm txmac rxmac secy_rx rxdma
+PNR_UNITS    ?= $(SYNTH_UNITS)
 
 PYTHON ?= python3
 
@@ -62,10 +63,16 @@ synth:
 	  $(SYNTH_CMD) $$unit $(FILELIST) $(MACRO_DIR) syn $(BUILD)/synth/$$unit || exit 1; \
 	done
 
+# Lay out, prove and tabulate every unit, and fail at the end if any unit missed
 pnr: synth
-	@for unit in $(SYNTH_UNITS); do \
-	  $(PNR_CMD) $$unit syn $(BUILD)/synth/$$unit $(BUILD)/pnr/$$unit || exit 1; \
-	done
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(PNR_CMD) $$unit syn $(BUILD)/synth/$$unit $(BUILD)/pnr/$$unit || status=1; \
+	  $(EQ_CMD) $$unit $(FILELIST) $(MACRO_DIR) $(BUILD)/synth/$$unit \
+	    $(BUILD)/pnr/$$unit/ul_$$unit.v $(BUILD)/pnr/$$unit/eq || status=1; \
+	done; \
+	$(PYTHON) syn/pnr_table.py --check $(addprefix $(BUILD)/pnr/,$(PNR_UNITS)) || status=1; \
+	exit $$status
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --sim-cmd "$(SIM_CMD)" --table dv/mutants/table.tsv \

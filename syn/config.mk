@@ -25,6 +25,10 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO = 2 2
+export POST_MACRO_PLACE_TCL = $(SYN_DIR)macro_orient.tcl
+
+# Per-corner slacks, open nets and die size for the results table
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)signoff_report.tcl
 
 # Repair hold with some margin, because the fast corner leaves short register paths
 export HOLD_SLACK_MARGIN ?= 20
