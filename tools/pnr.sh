@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Place and route one synthesized unit with the stock flow on the router
 # usage: pnr.sh UNIT SYN_DIR SYNTH_DIR OUTDIR
+# NUM_CORES sets the router's threads (all cores by default).
 set -u
 unit=$1
 syn_dir=$(realpath "$2")
@@ -14,10 +15,13 @@ if [ ! -f "$netlist" ]; then
   echo "pnr: missing netlist $netlist"
   exit 1
 fi
+
+# Start from an empty folder, so that no report of an earlier run is read
+rm -rf "$outdir"
 mkdir -p "$outdir"
 cd "$outdir" || exit 1
 
-echo "pnr: $top in $outdir"
+echo "pnr: $top in $outdir on ${NUM_CORES:-$(nproc)} cores"
 start=$(date +%s)
 make -f "$FLOW_HOME/Makefile" \
   DESIGN_CONFIG="$syn_dir/config.mk" \
@@ -25,23 +29,16 @@ make -f "$FLOW_HOME/Makefile" \
   SYNTH_NETLIST_FILES="$netlist" \
   OPENROAD_EXE="$(command -v laypnr)" \
   WORK_HOME="$PWD" \
-  NUM_CORES="$(nproc)" >pnr.log 2>&1
+  NUM_CORES="${NUM_CORES:-$(nproc)}" >pnr.log 2>&1
 status=$?
-tail -n 20 pnr.log
-echo "pnr: $top exit $status in $(( $(date +%s) - start )) s"
-[ $status -eq 0 ] || exit $status
+seconds=$(( $(date +%s) - start ))
+echo "seconds $seconds" >runtime.txt
+grep -E "^\[WARNING DRT-9910\]|Violations left:|^\[ERROR" pnr.log
+echo "pnr: $top exit $status in $seconds s"
+[ $status -eq 0 ] || { tail -n 20 pnr.log; exit $status; }
 
-# Fail on router DRC violations or negative slack, and on missing reports
-reports="logs/asap7/$top/base"
-python3 - "$reports/5_2_route.json" "$reports/6_report.json" <<'PY' || exit 1
-import json
-import sys
+# Keep the routed netlist beside the run for the equivalence check
+cp "results/asap7/$top/base/6_final.v" "$top.v" || exit 1
 
-route = json.load(open(sys.argv[1]))
-finish = json.load(open(sys.argv[2]))
-drc = route["detailedroute__route__drc_errors"]
-setup = finish["finish__timing__setup__ws"]
-hold = finish["finish__timing__hold__ws"]
-print(f"pnr: router DRC violations {drc}, worst setup {setup:+.1f} ps, worst hold {hold:+.1f} ps")
-sys.exit(0 if drc == 0 and setup >= 0 and hold >= 0 else 1)
-PY
+# Fail on router DRC violations, open nets, negative slack or missing reports
+python3 "$syn_dir/pnr_table.py" --check --no-equivalence . || exit 1
