@@ -25,7 +25,11 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO = 2 2
-export POST_MACRO_PLACE_TCL = $(SYN_DIR)macro_orient.tcl
+export POST_MACRO_PLACE_TCL = $(SYN_DIR)macro_pins.tcl
+
+# Let ports take every track, because ul_csr has more ports than every second
+# track of its die edge holds
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Per-corner slacks, open nets and die size for the results table
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)signoff_report.tcl
