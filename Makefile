@@ -15,6 +15,10 @@ SEED         ?=
 UNITS        ?= phc csr txdma txbuf txsched secy_tx gcm txmac rxmac secy_rx rxdma
 SYNTH_UNITS  ?= phc csr txdma txbuf txsched secy_tx gcm txmac rxmac secy_rx rxdma
 PNR_UNITS    ?= $(SYNTH_UNITS)
+GATE_NETLIST ?= $(BUILD)/synth/top/ul_top.v
+GATE_TEST    ?= smoke
+GATE_SEED    ?= 1
+GATE_ARGS    ?=
 
 PYTHON ?= python3
 
@@ -28,7 +32,7 @@ ifneq ($(TEST),)
   TEST_SELECT = --test $(TEST) $(if $(SEED),--seed $(SEED))
 endif
 
-.PHONY: all lint test elab model formal synth pnr mutants clean
+.PHONY: all lint test elab model formal synth synth_units synth_top gatesim pnr mutants clean format format-check
 
 all: lint elab test
 
@@ -58,13 +62,26 @@ formal:
 model:
 	$(MODEL_CMD) dv/murphi $(BUILD)/model
 
-synth:
+synth: synth_units
+	$(SYNTH_CMD) top $(FILELIST) $(MACRO_DIR) syn $(BUILD)/synth/top
+
+# Units alone, for layout
+synth_units:
 	@for unit in $(SYNTH_UNITS); do \
 	  $(SYNTH_CMD) $$unit $(FILELIST) $(MACRO_DIR) syn $(BUILD)/synth/$$unit || exit 1; \
 	done
 
+# Full design alone, for the gate-level run
+synth_top:
+	$(SYNTH_CMD) top $(FILELIST) $(MACRO_DIR) syn $(BUILD)/synth/top
+
+# Synthesize the top first, unless a netlist is named on the command line
+gatesim: $(if $(filter command line,$(origin GATE_NETLIST)),,synth_top)
+	$(GATESIM_CMD) $(GATE_NETLIST) dv/tb/tb_gate.f $(BUILD)/gatesim/$(GATE_TEST) \
+	  $(GATE_TEST) $(GATE_SEED) $(GATE_ARGS)
+
 # Lay out, prove and tabulate every unit, and fail at the end if any unit missed
-pnr: synth
+pnr: synth_units
 	@status=0; \
 	for unit in $(PNR_UNITS); do \
 	  $(PNR_CMD) $$unit syn $(BUILD)/synth/$$unit $(BUILD)/pnr/$$unit || status=1; \
@@ -74,10 +91,22 @@ pnr: synth
 	$(PYTHON) syn/pnr_table.py --check $(addprefix $(BUILD)/pnr/,$(PNR_UNITS)) || status=1; \
 	exit $$status
 
+# Verible formatting of every SystemVerilog source; set FORMAT_IN_LINT=yes to make lint
+# fail on a file the formatter would change
+FORMAT_IN_LINT ?= no
+
+format:
+	$(PYTHON) dv/format.py --jobs 2
+
+format-check:
+	$(PYTHON) dv/format.py --check --jobs 2
+
+lint: $(if $(filter yes,$(FORMAT_IN_LINT)),format-check)
+
 mutants:
 	$(PYTHON) dv/mutants/run.py --sim-cmd "$(SIM_CMD)" --table dv/mutants/table.tsv \
 	  --enabled dv/mutants/enabled_units.txt --build $(BUILD)/mutants --jobs $(JOBS) \
-	  --timeout $(TIMEOUT)
+	  --timeout $(TIMEOUT) $(if $(ROWS),--rows $(ROWS))
 
 clean:
 	rm -rf $(BUILD)
