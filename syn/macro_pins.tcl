@@ -1,4 +1,4 @@
-# Macro pin tracks and pin access after macro placement
+# Macro pin access after macro placement
 
 set block [ord::get_db_block]
 
@@ -20,58 +20,6 @@ proc macro_pin_boxes {inst} {
     }
   }
   return $boxes
-}
-
-# Move every macro onto the tracks of its pins by the shorter way that stays in
-# the core. A pin half a pitch off its track blocks the tracks on both sides.
-set core [$block getCoreArea]
-foreach inst [$block getInsts] {
-  if { ![[$inst getMaster] isBlock] } {
-    continue
-  }
-  set pins [macro_pin_boxes $inst]
-  if { [llength $pins] == 0 } {
-    continue
-  }
-  lassign [lindex $pins 0] layer pin
-  set tracks [[$block findTrackGrid $layer] getGridY]
-  set pitch [expr { [lindex $tracks 1] - [lindex $tracks 0] }]
-  set center [expr { ([$pin yMin] + [$pin yMax]) / 2 }]
-  set offset [expr { ($center - [lindex $tracks 0]) % $pitch }]
-  if { $offset == 0 } {
-    continue
-  }
-  set box [$inst getBBox]
-  set down [expr { -$offset }]
-  set up [expr { $pitch - $offset }]
-  if { ($up < $offset || [$box yMin] + $down < [$core yMin]) && [$box yMax] + $up <= [$core yMax] } {
-    set shift $up
-  } else {
-    set shift $down
-  }
-
-  # Move the macro and its halo blockages together
-  set status [$inst getPlacementStatus]
-  $inst setPlacementStatus PLACED
-  $inst setLocation [lindex [$inst getLocation] 0] [expr { [lindex [$inst getLocation] 1] + $shift }]
-  $inst setPlacementStatus $status
-  foreach blockage [$block getBlockages] {
-    if { [$blockage getInstance] ne $inst } {
-      continue
-    }
-    set halo [$blockage getBBox]
-    set soft [$blockage isSoft]
-    set x_min [$halo xMin]
-    set y_min [expr { [$halo yMin] + $shift }]
-    set x_max [$halo xMax]
-    set y_max [expr { [$halo yMax] + $shift }]
-    odb::dbBlockage_destroy $blockage
-    set moved [odb::dbBlockage_create $block $x_min $y_min $x_max $y_max $inst]
-    if { $soft } {
-      $moved setSoft
-    }
-  }
-  puts "Moved macro [$inst getName] ([$inst getOrient]) [ord::dbu_to_microns $shift] um up onto its pin tracks"
 }
 
 # Find the width of a cut from the vias of the technology
