@@ -14,6 +14,7 @@ TEST         ?=
 SEED         ?=
 UNITS        ?= phc csr txdma txbuf txsched secy_tx gcm txmac rxmac secy_rx rxdma
 SYNTH_UNITS  ?= phc csr txdma txbuf txsched secy_tx gcm txmac rxmac secy_rx rxdma
+PNR_UNITS    ?= $(SYNTH_UNITS)
 GATE_NETLIST ?= $(BUILD)/synth/top/ul_top.v
 GATE_TEST    ?= smoke
 GATE_SEED    ?= 1
@@ -35,7 +36,7 @@ ifneq ($(TEST),)
   TEST_SELECT = --test $(TEST) $(if $(SEED),--seed $(SEED))
 endif
 
-.PHONY: all lint test elab model coverage formal synth synth_top gatesim pnr mutants clean format format-check
+.PHONY: all lint test elab model coverage formal synth synth_units synth_top gatesim pnr mutants clean format format-check
 
 all: lint elab test
 
@@ -70,11 +71,14 @@ formal:
 model:
 	$(MODEL_CMD) dv/murphi $(BUILD)/model
 
-synth:
+synth: synth_units
+	$(SYNTH_CMD) top $(FILELIST) $(MACRO_DIR) syn $(BUILD)/synth/top
+
+# Units alone, for layout
+synth_units:
 	@for unit in $(SYNTH_UNITS); do \
 	  $(SYNTH_CMD) $$unit $(FILELIST) $(MACRO_DIR) syn $(BUILD)/synth/$$unit || exit 1; \
 	done
-	$(SYNTH_CMD) top $(FILELIST) $(MACRO_DIR) syn $(BUILD)/synth/top
 
 # Full design alone, for the gate-level run
 synth_top:
@@ -85,10 +89,16 @@ gatesim: $(if $(filter command line,$(origin GATE_NETLIST)),,synth_top)
 	$(GATESIM_CMD) $(GATE_NETLIST) dv/tb/tb_gate.f $(BUILD)/gatesim/$(GATE_TEST) \
 	  $(GATE_TEST) $(GATE_SEED) $(GATE_ARGS)
 
-pnr: synth
-	@for unit in $(SYNTH_UNITS); do \
-	  $(PNR_CMD) $$unit syn $(BUILD)/synth/$$unit $(BUILD)/pnr/$$unit || exit 1; \
-	done
+# Lay out, prove and tabulate every unit, and fail at the end if any unit missed
+pnr: synth_units
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(PNR_CMD) $$unit syn $(BUILD)/synth/$$unit $(BUILD)/pnr/$$unit || status=1; \
+	  $(EQ_CMD) $$unit $(FILELIST) $(MACRO_DIR) $(BUILD)/synth/$$unit \
+	    $(BUILD)/pnr/$$unit/ul_$$unit.v $(BUILD)/pnr/$$unit/eq || status=1; \
+	done; \
+	$(PYTHON) syn/pnr_table.py --check $(addprefix $(BUILD)/pnr/,$(PNR_UNITS)) || status=1; \
+	exit $$status
 
 # Verible formatting of every SystemVerilog source; lint fails on a file the formatter
 # would change unless FORMAT_IN_LINT=no
