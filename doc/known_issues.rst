@@ -30,9 +30,11 @@ Limits of the design
 Layout
 ------
 
-- ul_txbuf did not close layout before this change: the router left 395 DRC violations at the pin edge of one mirrored register-file macro, and hold repair missed setup by 11.5 ps. ul_txbuf has changed since and has not been laid out again.
-- Only ul_phc, ul_txmac, ul_rxmac and ul_txbuf have been laid out. ul_phc was laid out again after this change, ul_txmac and ul_rxmac are unchanged since their layout.
-- The equivalence script does not pass the macro libraries to its reference step, so units with macros are checked by hand. The routed netlist of ul_phc was not checked again after this change, only its synthesized netlist.
+- Layout is unit by unit. ul_top is synthesized and timed but not laid out, and each unit's ports are timed with a minimum delay of 120 ps that stands for the clock insertion delay of the far-side register, so hold across unit boundaries is checked by no layout.
+- The router's own DRC count is the only rule check of the layouts. No KLayout DRC or LVS of the GDS is run, because the ASAP7 platform has no sign-off deck beyond the flow's.
+- Hold repair still adds thousands of buffers in some units (9,530 in ul_csr at the clock-tree step). The cause was not analysed.
+- The equivalence proofs start from a two-cycle reset with the registers free, and the macros are boxes compared at their pins, so their contents are not covered.
+- ``make pnr`` has been run as one command for ul_txmac only. The other ten units were laid out and proved with the same scripts one unit at a time.
 
 Verification gaps
 -----------------
