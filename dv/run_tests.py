@@ -154,8 +154,12 @@ def interleave(tests):
     return ordered
 
 
+def test_workdir(test, args):
+    return os.path.join(args.build, args.sim_name, f"{test.name}_{test.seed}")
+
+
 def run_one(test, args):
-    workdir = os.path.join(args.build, args.sim_name, f"{test.name}_{test.seed}")
+    workdir = test_workdir(test, args)
     os.makedirs(workdir, exist_ok=True)
     log_path = os.path.join(workdir, "log")
     start = time.time()
@@ -260,7 +264,7 @@ def main():
                 yield future.result()
 
     for test, ok, reason, elapsed, log_path in finished():
-        workdir = os.path.join(args.build, args.sim_name, f"{test.name}_{test.seed}")
+        workdir = test_workdir(test, args)
         label = f"{test.name} seed={test.seed} ({elapsed:.1f} s)"
         if ok:
             passes += 1
