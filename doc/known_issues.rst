@@ -7,7 +7,7 @@ Failing tests
 -------------
 
 - None on the simulator. ``dv/known_failing.list`` is empty.
-- ``throughput`` (seed 7), ``txdma_rate_mixed_short`` (seed 16) and ``time_pins_traffic`` (seed 77) fail on the Verilator build of ``make coverage`` and pass on the simulator. They are listed with their reasons in ``dv/known_failing_verilator.list``, which only ``make coverage`` reads. The two simulators draw different random streams from the same seed. The cause in ``time_pins_traffic`` is not found, and a race in the testbench is possible.
+- ``throughput`` (seed 7) and ``txdma_rate_mixed_short`` (seed 16) fail on the Verilator build of ``make coverage`` and pass on the simulator. They are listed with their reasons in ``dv/known_failing_verilator.list``, which only ``make coverage`` reads. The two simulators draw different random streams from the same seed.
 
 Missed targets
 --------------

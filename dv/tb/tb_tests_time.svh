@@ -258,11 +258,13 @@
   function automatic int pins_compare(longint from, longint to, string what, bit quiet);
     int total;
     logic level[PIN_COUNT];
+    bit logged[PIN_COUNT];
     int bad[PIN_COUNT];
     int highs[PIN_COUNT];
     int k;
     foreach (level[p]) begin
       level[p] = 1'bx;
+      logged[p] = 1'b0;
       bad[p] = 0;
       highs[p] = 0;
     end
@@ -274,6 +276,7 @@
             highs[tb_top.pin_edges[k].pin]++;
           end
           level[tb_top.pin_edges[k].pin] = tb_top.pin_edges[k].level;
+          logged[tb_top.pin_edges[k].pin] = 1'b1;
         end
         k++;
       end
@@ -282,7 +285,8 @@
         bit want;
         if (pin_model.masked(p, c)) continue;
         want = pin_model.expected(p, c);
-        if (level[p] !== want) begin
+        // A level that was never logged is a mismatch on either simulator
+        if (!logged[p] || level[p] !== want) begin
           bad[p]++;
           if (!quiet && bad[p] <= PIN_REPORT_LIMIT) begin
             fail($sformatf("%s: %s in cycle %0d is %b, model %b (span of time now %s to %s)", what,

@@ -105,18 +105,22 @@ module tb_top;
     sample_cycle = ended + 2;
   endtask
 
-  // Log every change of the time outputs with the cycle whose level it starts
+  // Log each change of the time outputs with the cycle whose level it starts.
+  // Log every pin in cycle 0 too, so that the first level does not depend on an X
+  // that a two-state simulator turns into 0 or 1.
   ul_pin_edge_t pin_edges[$];
   logic [PIN_COUNT-1:0] pin_last;
   always @(posedge clk) begin
     logic [PIN_COUNT-1:0] now_levels;
     now_levels = {periodic_out, pps_out};
-    if (rst_n && cycle >= 0 && now_levels !== pin_last) begin
+    if (rst_n && cycle >= 0) begin
       for (int p = 0; p < PIN_COUNT; p++) begin
-        if (now_levels[p] !== pin_last[p]) pin_edges.push_back('{cycle, p, now_levels[p]});
+        if (cycle == 0 || now_levels[p] !== pin_last[p]) begin
+          pin_edges.push_back('{cycle, p, now_levels[p]});
+        end
       end
     end
-    pin_last <= rst_n ? now_levels : 'x;
+    pin_last <= now_levels;
   end
 
   ul_top dut (
