@@ -16,15 +16,22 @@ set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports $clock
 set_input_delay  -max 512 -clock core_clk $data_inputs
 set_output_delay -max 512 -clock core_clk [all_outputs]
 
-# The far-side register hangs on the same clock tree as this unit at the top level,
-# so its edge comes one insertion delay after the clock port. Give the minimum delays
-# that delay, 120 ps, below what the unit trees reach at the fast corner: inputs
-# change that much later and outputs must hold that much longer. With 0 at the inputs,
-# hold repair chained thousands of buffers behind the input ports, ran into its
-# buffer limit and took setup slack from the port paths.
-set far_clock_latency 120
-set_input_delay  -min $far_clock_latency -clock core_clk $data_inputs
-set_output_delay -min [expr { -$far_clock_latency }] -clock core_clk [all_outputs]
+# The far-side register sits on the top-level tree, balanced with this unit's own
+# registers, so its edge comes one insertion delay of this unit after the clock port,
+# at each corner. Give the minimum delays against the clock pin of one of the unit's
+# own flip-flops, which follows that delay once the tree is built and adds nothing
+# while the clock is ideal. A fixed 120 ps fell short of the tree of a large unit
+# (ul_csr's tree reaches about 200 ps at the fast corner and 350 ps at the slow one),
+# and hold repair then delayed every input path by the difference. RAM macros are
+# left out, because the tree reaches their clock pins far earlier than the registers.
+set reference_flops [get_cells -quiet -filter "is_memory == false" [all_registers -edge_triggered]]
+set reference_pin [get_pins -of_objects [lindex $reference_flops 0] -filter "is_clock"]
+
+# Let inputs change at the far-side edge and outputs hold only until it. The far
+# register's clock-to-output is left as margin for the skew between units, and its
+# hold time is met by the input check of the unit it sits in.
+set_input_delay  -min 0 -reference_pin $reference_pin -clock core_clk $data_inputs
+set_output_delay -min 0 -reference_pin $reference_pin -clock core_clk [all_outputs]
 
 # Output load
 set_load 2 [all_outputs]
