@@ -30,11 +30,11 @@ Limits of the design
 Layout
 ------
 
-- Layout is unit by unit. ul_top is synthesized and timed but not laid out, and each unit's ports are timed with a minimum delay of 120 ps that stands for the clock insertion delay of the far-side register, so hold across unit boundaries is checked by no layout.
+- Layout is unit by unit. ul_top is synthesized and timed but not laid out, and each unit's ports are timed with a minimum delay of 0 ps against the clock pin of one of the unit's own flip-flops, which stands for a far-side register on a balanced top-level tree, so hold across unit boundaries and the skew between units are checked by no layout.
 - The router's own DRC count is the only rule check of the layouts. No KLayout DRC or LVS of the GDS is run, because the ASAP7 platform has no sign-off deck beyond the flow's.
-- Hold repair still adds thousands of buffers in some units (9,530 in ul_csr at the clock-tree step). The cause was not analysed.
+- ul_csr still takes 3,835 hold buffers, mostly on short input paths and behind the key store RAM, whose clock pin the tree reaches about 250 ps before the registers. Nine units (all but ul_csr and ul_secy_rx) were last laid out under the earlier fixed minimum delay of 120 ps, and their layout rows in the README come from that run.
 - The equivalence proofs start from a two-cycle reset with the registers free, and the macros are boxes compared at their pins, so their contents are not covered.
-- ``make pnr`` has been run as one command for ul_txmac only. The other ten units were laid out and proved with the same scripts one unit at a time.
+- ``make pnr`` has not been run as one command over all eleven units. The units were laid out and proved with the same scripts one or two at a time.
 
 Verification gaps
 -----------------
