@@ -21,6 +21,7 @@ module ul_txdma
   logic        [                 AXI_ADDR_W-1:0] pf_addr;
   logic        [           PF_ENTRY_COUNT_W-1:0] pf_entries;
   logic        [                 PF_BLOCK_W-1:0] pf_block;
+  logic                                          pf_urgent;
   logic                                          pf_accept;
   logic                                          fill_valid;
   logic        [                 PF_BLOCK_W-1:0] fill_block;
@@ -63,12 +64,22 @@ module ul_txdma
   logic        [               PAGE_COUNT_W-1:0] desc_pages;
   logic                                          cmd_push;
   frame_cmd_t                                    cmd_in;
+  logic                                          gather_push;
   logic                                          cmd_in_ready;
+  logic                                          free_push;
+  free_frame_t                                   free_in;
+  logic                                          free_in_ready;
+  logic        [  $clog2(FREE_FIFO_DEPTH+1)-1:0] free_level;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                          cmd_valid;
   frame_cmd_t                                    cmd;
   logic                                          cmd_pop;
   logic        [   $clog2(CMD_FIFO_DEPTH+1)-1:0] cmd_level;
+
+  // Inline frames and error records
+  logic                                          free_valid;
+  free_frame_t                                   free_head;
+  logic                                          free_pop;
 
   // Issue
   logic                                          info_push;
@@ -77,6 +88,9 @@ module ul_txdma
   logic                                          info_valid;
   frame_info_t                                   info;
   logic                                          info_pop;
+  logic                                          merged_valid;
+  frame_info_t                                   merged_info;
+  logic                                          merged_pop;
   logic                                          step_valid;
   logic        [                 AXI_ADDR_W-1:0] step_addr;
   order_t                                        step;
@@ -93,6 +107,7 @@ module ul_txdma
   order_t                                        order_head;
   logic        [               BEAT_COUNT_W-1:0] order_received;
   logic                                          order_error;
+  logic                                          order_frame_ready;
   logic                                          order_pop;
   logic                                          stage_release;
   logic                                          chunk_valid;
@@ -124,6 +139,7 @@ module ul_txdma
       .pf_addr     (pf_addr),
       .pf_entries  (pf_entries),
       .pf_block    (pf_block),
+      .pf_urgent   (pf_urgent),
       .pf_accept   (pf_accept),
       .fill_valid  (fill_valid),
       .fill_block  (fill_block),
@@ -180,6 +196,7 @@ module ul_txdma
       .inline_data (inline_push_data),
       .inline_level(inline_level),
       .cmd_level   (cmd_level),
+      .free_level  (free_level),
       .cmd_push    (cmd_push),
       .desc_valid  (desc_valid),
       .desc        (desc),
@@ -221,6 +238,36 @@ module ul_txdma
       .cmd       (cmd_in)
   );
 
+  // Send gather frames to the read split and the rest straight to the drain
+  assign gather_push = cmd_push && (cmd_in.kind == KIND_GATHER);
+  assign free_push = cmd_push && (cmd_in.kind != KIND_GATHER);
+  assign free_in.info = '{
+          ring: cmd_in.ring,
+          frame: cmd_in.frame,
+          rsv_pages: cmd_in.rsv_pages,
+          mark: cmd_in.mark
+      };
+  assign free_in.kind = ((cmd_in.kind == KIND_INLINE) && (cmd_in.inline_bytes != '0))
+                      ? ORDER_INLINE : ORDER_RECORD;
+  assign free_in.inline_bytes = cmd_in.inline_bytes;
+  assign free_in.discard = (cmd_in.frame.status != TX_ST_OK);
+
+  ul_txdma_ram_fifo #(
+      .WIDTH($bits(free_frame_t)),
+      .DEPTH(FREE_FIFO_DEPTH)
+  ) u_free_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (free_push),
+      .in_ready (free_in_ready),
+      .in_data  (free_in),
+      .out_valid(free_valid),
+      .out_ready(free_pop),
+      .out_data (free_head),
+      .level    (free_level)
+  );
+
   ul_fifo #(
       .WIDTH($bits(frame_cmd_t)),
       .DEPTH(CMD_FIFO_DEPTH)
@@ -228,7 +275,7 @@ module ul_txdma
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (clear),
-      .in_valid (cmd_push),
+      .in_valid (gather_push),
       .in_ready (cmd_in_ready),
       .in_data  (cmd_in),
       .out_valid(cmd_valid),
@@ -275,49 +322,51 @@ module ul_txdma
 
   // AXI reads
   ul_txdma_rd u_rd (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .clear         (clear),
-      .issue_enable  (read_enable),
-      .pf_valid      (pf_valid),
-      .pf_addr       (pf_addr),
-      .pf_entries    (pf_entries),
-      .pf_block      (pf_block),
-      .pf_accept     (pf_accept),
-      .step_valid    (step_valid),
-      .step_addr     (step_addr),
-      .step          (step),
-      .step_ready    (step_ready),
-      .ar_valid      (axi.ar_valid),
-      .ar_id         (axi.ar_id),
-      .ar_addr       (axi.ar_addr),
-      .ar_len        (axi.ar_len),
-      .ar_ready      (axi.ar_ready),
-      .r_valid       (axi.r_valid),
-      .r_id          (axi.r_id),
-      .r_data        (axi.r_data),
-      .r_resp        (axi.r_resp),
-      .r_last        (axi.r_last),
-      .r_ready       (axi.r_ready),
-      .fill_valid    (fill_valid),
-      .fill_block    (fill_block),
-      .fail_valid    (fail_valid),
-      .fail_block    (fail_block),
-      .fail_slot     (fail_slot),
-      .pf_wr_en      (pf_wr_en),
-      .pf_wr_addr    (pf_wr_addr),
-      .pf_wr_data    (pf_wr_data),
-      .stage_wr_en   (stage_wr_en),
-      .stage_wr_addr (stage_wr_addr),
-      .stage_wr_data (stage_wr_data),
-      .order_valid   (order_valid),
-      .order_head    (order_head),
-      .order_received(order_received),
-      .order_error   (order_error),
-      .order_pop     (order_pop),
-      .stage_release (stage_release),
-      .bus_error     (read_bus_error),
-      .outstanding   (reads_outstanding)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (clear),
+      .issue_enable     (read_enable),
+      .pf_valid         (pf_valid),
+      .pf_addr          (pf_addr),
+      .pf_entries       (pf_entries),
+      .pf_block         (pf_block),
+      .pf_urgent        (pf_urgent),
+      .pf_accept        (pf_accept),
+      .step_valid       (step_valid),
+      .step_addr        (step_addr),
+      .step             (step),
+      .step_ready       (step_ready),
+      .ar_valid         (axi.ar_valid),
+      .ar_id            (axi.ar_id),
+      .ar_addr          (axi.ar_addr),
+      .ar_len           (axi.ar_len),
+      .ar_ready         (axi.ar_ready),
+      .r_valid          (axi.r_valid),
+      .r_id             (axi.r_id),
+      .r_data           (axi.r_data),
+      .r_resp           (axi.r_resp),
+      .r_last           (axi.r_last),
+      .r_ready          (axi.r_ready),
+      .fill_valid       (fill_valid),
+      .fill_block       (fill_block),
+      .fail_valid       (fail_valid),
+      .fail_block       (fail_block),
+      .fail_slot        (fail_slot),
+      .pf_wr_en         (pf_wr_en),
+      .pf_wr_addr       (pf_wr_addr),
+      .pf_wr_data       (pf_wr_data),
+      .stage_wr_en      (stage_wr_en),
+      .stage_wr_addr    (stage_wr_addr),
+      .stage_wr_data    (stage_wr_data),
+      .order_valid      (order_valid),
+      .order_head       (order_head),
+      .order_received   (order_received),
+      .order_error      (order_error),
+      .order_frame_ready(order_frame_ready),
+      .order_pop        (order_pop),
+      .stage_release    (stage_release),
+      .bus_error        (read_bus_error),
+      .outstanding      (reads_outstanding)
   );
 
   ul_ram_1r1w #(
@@ -335,24 +384,34 @@ module ul_txdma
 
   // Drain and realign
   ul_txdma_drain u_drain (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .clear         (clear),
-      .order_valid   (order_valid),
-      .order_head    (order_head),
-      .order_received(order_received),
-      .order_error   (order_error),
-      .order_pop     (order_pop),
-      .stage_release (stage_release),
-      .stage_rd_en   (stage_rd_en),
-      .stage_rd_addr (stage_rd_addr),
-      .stage_rd_data (stage_rd_data),
-      .inline_valid  (inline_valid),
-      .inline_data   (inline_data),
-      .inline_pop    (inline_pop),
-      .chunk_valid   (chunk_valid),
-      .chunk         (chunk),
-      .chunk_pop     (chunk_pop)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (clear),
+      .order_valid      (order_valid),
+      .order_head       (order_head),
+      .order_received   (order_received),
+      .order_error      (order_error),
+      .order_frame_ready(order_frame_ready),
+      .order_pop        (order_pop),
+      .stage_release    (stage_release),
+      .gather_valid     (info_valid),
+      .gather_info      (info),
+      .gather_pop       (info_pop),
+      .free_valid       (free_valid),
+      .free_head        (free_head),
+      .free_pop         (free_pop),
+      .stage_rd_en      (stage_rd_en),
+      .stage_rd_addr    (stage_rd_addr),
+      .stage_rd_data    (stage_rd_data),
+      .inline_valid     (inline_valid),
+      .inline_data      (inline_data),
+      .inline_pop       (inline_pop),
+      .chunk_valid      (chunk_valid),
+      .chunk            (chunk),
+      .chunk_pop        (chunk_pop),
+      .info_valid       (merged_valid),
+      .info             (merged_info),
+      .info_pop         (merged_pop)
   );
 
   ul_txdma_align u_align (
@@ -362,9 +421,9 @@ module ul_txdma
       .chunk_valid (chunk_valid),
       .chunk       (chunk),
       .chunk_pop   (chunk_pop),
-      .info_valid  (info_valid),
-      .info        (info),
-      .info_pop    (info_pop),
+      .info_valid  (merged_valid),
+      .info        (merged_info),
+      .info_pop    (merged_pop),
       .wr_valid    (page.wr_valid),
       .wr_class    (page.wr_class),
       .wr_data     (page.wr_data),

@@ -15,7 +15,10 @@ module ul_txdma_align
 
     // Frame records in the same order
     input  logic        info_valid,
+    // The order mark is used up by the drain
+    /* verilator lint_off UNUSEDSIGNAL */
     input  frame_info_t info,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic        info_pop,
 
     // Lines and frames into the page store

@@ -26,42 +26,47 @@ module ul_txdma_decode
   localparam int unsigned PAGES_W = PAGE_COUNT_W;
 
   // Stage 1: captured descriptor
-  logic                         s1_valid;
+  logic                           s1_valid;
   // The reserved descriptor byte is ignored
   /* verilator lint_off UNUSEDSIGNAL */
-  tx_desc_t                     s1_desc;
+  tx_desc_t                       s1_desc;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [   CLASS_W-1:0] s1_ring;
-  logic        [RING_IDX_W-1:0] s1_index;
-  logic                         s1_desc_error;
-  logic                         s1_data_error;
-  logic        [   PAGES_W-1:0] s1_pages;
+  logic        [     CLASS_W-1:0] s1_ring;
+  logic        [  RING_IDX_W-1:0] s1_index;
+  logic                           s1_desc_error;
+  logic                           s1_data_error;
+  logic        [     PAGES_W-1:0] s1_pages;
 
   // Stage 2: status and partial products
-  logic                         s2_valid;
-  frame_cmd_t                   s2_cmd;
-  logic        [ PRODUCT_W-1:0] s2_product     [3];
-  logic        [      NS_W-1:0] s2_ns;
+  logic                           s2_valid;
+  frame_cmd_t                     s2_cmd;
+  logic        [   PRODUCT_W-1:0] s2_product     [          3];
+  logic        [        NS_W-1:0] s2_ns;
 
   // Stage 3: low sum
-  logic                         s3_valid;
-  frame_cmd_t                   s3_cmd;
-  logic        [ FLAT_NS_W-1:0] s3_low;
-  logic        [ PRODUCT_W-1:0] s3_high;
-  frame_cmd_t                   s3_done;
+  logic                           s3_valid;
+  frame_cmd_t                     s3_cmd;
+  logic        [   FLAT_NS_W-1:0] s3_low;
+  logic        [   PRODUCT_W-1:0] s3_high;
+  frame_cmd_t                     s3_done;
+  logic                           s3_gather;
+
+  // Frames of each class that entered each stream
+  logic        [ORDER_MARK_W-1:0] entered_gather [NUM_CLASSES];
+  logic        [ORDER_MARK_W-1:0] entered_free   [NUM_CLASSES];
 
   // Stage 1 checks
-  logic                         s1_inline;
-  logic                         s1_bad_buffers;
-  logic                         s1_bad_inline;
-  logic                         s1_bad_sum;
-  logic                         s1_bad_length;
-  logic                         s1_bad_sc;
-  logic                         s1_bad_launch;
-  logic        [     SUM_W-1:0] s1_sum;
-  tx_status_e                   s1_status;
-  frame_kind_e                  s1_kind;
-  frame_cmd_t                   s1_cmd;
+  logic                           s1_inline;
+  logic                           s1_bad_buffers;
+  logic                           s1_bad_inline;
+  logic                           s1_bad_sum;
+  logic                           s1_bad_length;
+  logic                           s1_bad_sc;
+  logic                           s1_bad_launch;
+  logic        [       SUM_W-1:0] s1_sum;
+  tx_status_e                     s1_status;
+  frame_kind_e                    s1_kind;
+  frame_cmd_t                     s1_cmd;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -181,10 +186,29 @@ module ul_txdma_decode
     s3_high <= s2_product[2];
   end
 
-  // Add the high part
+  // Add the high part and mark the frame against the other stream
+  assign s3_gather = (s3_cmd.kind == KIND_GATHER);
+
   always_comb begin
     s3_done = s3_cmd;
     s3_done.frame.launch_time.ns = s3_low + (FLAT_NS_W'(s3_high) << (2 * SEC_PART_W));
+    s3_done.mark = s3_gather ? entered_free[s3_cmd.ring] : entered_gather[s3_cmd.ring];
+  end
+
+  // Count frames per class and stream
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        entered_gather[c] <= '0;
+        entered_free[c]   <= '0;
+      end
+    end else if (s3_valid) begin
+      if (s3_gather) begin
+        entered_gather[s3_cmd.ring] <= entered_gather[s3_cmd.ring] + 1'b1;
+      end else begin
+        entered_free[s3_cmd.ring] <= entered_free[s3_cmd.ring] + 1'b1;
+      end
+    end
   end
 
   always_ff @(posedge clk) begin

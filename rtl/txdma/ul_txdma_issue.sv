@@ -10,7 +10,10 @@ module ul_txdma_issue
 
     // Admitted frame commands
     input  logic       cmd_valid,
+    // Only gather frames arrive here, so the kind and inline length are not read
+    /* verilator lint_off UNUSEDSIGNAL */
     input  frame_cmd_t cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic       cmd_pop,
 
     // Frame record for the realigner
@@ -28,8 +31,7 @@ module ul_txdma_issue
   typedef enum logic [1:0] {
     ST_IDLE  = 2'd0,
     ST_SETUP = 2'd1,
-    ST_READ  = 2'd2,
-    ST_EMIT  = 2'd3
+    ST_READ  = 2'd2
   } issue_state_e;
 
   localparam int unsigned BUF_BEATS_W = 8;
@@ -59,10 +61,11 @@ module ul_txdma_issue
   assign info.ring = cmd.ring;
   assign info.frame = cmd.frame;
   assign info.rsv_pages = cmd.rsv_pages;
+  assign info.mark = cmd.mark;
 
-  // Pop the command with its last step
-  assign cmd_pop = ((state == ST_READ) && step_accept && chunk_buf_last && (buf_index == last_buffer))
-                 || ((state == ST_EMIT) && step_accept);
+  // Pop the command with its last read
+  assign cmd_pop = (state == ST_READ) && step_accept && chunk_buf_last
+                 && (buf_index == last_buffer);
 
   // Find the last buffer that holds bytes
   always_comb begin
@@ -103,13 +106,6 @@ module ul_txdma_issue
       step.buf_first = buf_first;
       step.buf_last = chunk_buf_last;
       step.frame_last = chunk_buf_last && (buf_index == last_buffer);
-    end else if (state == ST_EMIT) begin
-      step_valid = 1'b1;
-      step.kind = ((cmd.kind == KIND_INLINE) && (cmd.inline_bytes != '0)) ? ORDER_INLINE
-                                                                          : ORDER_RECORD;
-      step.inline_bytes = cmd.inline_bytes;
-      step.discard = (cmd.frame.status != TX_ST_OK);
-      step.frame_last = 1'b1;
     end
   end
 
@@ -132,7 +128,7 @@ module ul_txdma_issue
           if (cmd_valid && info_ready) begin
             buf_index   <= '0;
             last_buffer <= cmd_last_buffer;
-            state       <= (cmd.kind == KIND_GATHER) ? ST_SETUP : ST_EMIT;
+            state       <= ST_SETUP;
           end
         end
         ST_SETUP: begin
@@ -161,11 +157,6 @@ module ul_txdma_issue
                 state <= ST_SETUP;
               end
             end
-          end
-        end
-        ST_EMIT: begin
-          if (step_accept) begin
-            state <= ST_IDLE;
           end
         end
         default: begin

@@ -37,8 +37,9 @@ module ul_txdma_parse
     input  logic [$clog2(INLINE_FIFO_DEPTH+1)-1:0] inline_level,
 
     // Frame command credit
-    input logic [$clog2(CMD_FIFO_DEPTH+1)-1:0] cmd_level,
-    input logic                                cmd_push,
+    input logic [ $clog2(CMD_FIFO_DEPTH+1)-1:0] cmd_level,
+    input logic [$clog2(FREE_FIFO_DEPTH+1)-1:0] free_level,
+    input logic                                 cmd_push,
 
     // Whole descriptor, once its entries are consumed
     output logic                        desc_valid,
@@ -137,7 +138,9 @@ module ul_txdma_parse
   // scheduler frees a record.
   assign ring_hold = passed;
 
-  assign start_ok = (32'(cmd_level) + 32'(frames_in_flight)) < CMD_FIFO_DEPTH;
+  // Count every frame in flight against both queues, because its kind is not known yet
+  assign start_ok = ((32'(cmd_level) + 32'(frames_in_flight)) < CMD_FIFO_DEPTH)
+                  && ((32'(free_level) + 32'(frames_in_flight)) < FREE_FIFO_DEPTH);
   assign try_select = (state == ST_SELECT) || ((state == ST_DECIDE) && (beats_left == '0));
   assign start = try_select && start_ok && select_found;
 

@@ -27,8 +27,8 @@ package ul_txdma_pkg;
   localparam int unsigned STAGE_LEVEL_W = 10;
 
   // Read order queue between issue and drain
-  localparam int unsigned ORDER_DEPTH = 32;
-  localparam int unsigned ORDER_W = 5;
+  localparam int unsigned ORDER_DEPTH = 64;
+  localparam int unsigned ORDER_W = 6;
 
   // Read IDs, prefetch and data share 0..15
   localparam int unsigned READ_ID_W = 4;
@@ -48,6 +48,10 @@ package ul_txdma_pkg;
   localparam int unsigned INLINE_FIFO_DEPTH = 256;
   localparam int unsigned CMD_FIFO_DEPTH = 8;
   localparam int unsigned INFO_FIFO_DEPTH = 32;
+  localparam int unsigned FREE_FIFO_DEPTH = 32;
+  localparam int unsigned MERGE_INFO_DEPTH = 8;
+  // Frames of one class counted per stream, wide enough for every frame in flight
+  localparam int unsigned ORDER_MARK_W = 7;
   localparam int unsigned PAGE_COUNT_W = 4;
   localparam int unsigned CHUNK_BYTES_W = 5;
 
@@ -81,13 +85,16 @@ package ul_txdma_pkg;
     logic [BUF_INDEX_W:0]      num_buffers;
     tx_buf_t [MAX_BUFFERS-1:0] buffers;
     logic [PAGE_COUNT_W-1:0]   rsv_pages;
+    logic [ORDER_MARK_W-1:0]   mark;
   } frame_cmd_t;
 
-  // Frame record waiting for its last line
+  // Frame record waiting for its last line. The mark counts the frames of the same class in
+  // the other stream that entered before this one and must start draining first.
   typedef struct packed {
     logic [CLASS_W-1:0]      ring;
     tx_frame_t               frame;
     logic [PAGE_COUNT_W-1:0] rsv_pages;
+    logic [ORDER_MARK_W-1:0] mark;
   } frame_info_t;
 
   // Read or data-free step of the ordered frame stream
@@ -103,6 +110,14 @@ package ul_txdma_pkg;
     logic [INLINE_BYTES_W-1:0] inline_bytes;
     logic                      discard;
   } order_t;
+
+  // Inline frame or error record, which needs no data read
+  typedef struct packed {
+    frame_info_t               info;
+    order_kind_e               kind;
+    logic [INLINE_BYTES_W-1:0] inline_bytes;
+    logic                      discard;
+  } free_frame_t;
 
   // Right-aligned chunk of frame bytes for the realigner
   typedef struct packed {

@@ -14,12 +14,16 @@ module ul_txdma_rd
     input  logic [      AXI_ADDR_W-1:0] pf_addr,
     input  logic [PF_ENTRY_COUNT_W-1:0] pf_entries,
     input  logic [      PF_BLOCK_W-1:0] pf_block,
+    input  logic                        pf_urgent,
     output logic                        pf_accept,
 
     // Data reads and data-free steps
     input  logic                    step_valid,
     input  logic   [AXI_ADDR_W-1:0] step_addr,
+    // Reads carry no kind, inline length, discard flag or staging base yet
+    /* verilator lint_off UNUSEDSIGNAL */
     input  order_t                  step,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                    step_ready,
 
     // AXI read channels
@@ -58,6 +62,7 @@ module ul_txdma_rd
     output order_t                    order_head,
     output logic   [BEAT_COUNT_W-1:0] order_received,
     output logic                      order_error,
+    output logic                      order_frame_ready,
     input  logic                      order_pop,
     input  logic                      stage_release,
 
@@ -68,6 +73,10 @@ module ul_txdma_rd
   localparam int unsigned ORDER_COUNT_W = ORDER_W + 1;
   localparam int unsigned BEAT_INDEX_W = 4;
   localparam int unsigned DATA_IDS_KEPT = 4;
+  // Every frame holds at least one step, so the order queue bounds the frames in flight
+  localparam int unsigned FRAME_TAGS = ORDER_DEPTH;
+  localparam int unsigned FRAME_TAG_W = ORDER_W;
+  localparam int unsigned FRAME_READS_W = 5;
 
   // AR register
   logic                       ar_valid_q;
@@ -78,18 +87,26 @@ module ul_txdma_rd
   // ID table
   logic   [  TX_READ_IDS-1:0] id_free;
   logic   [  TX_READ_IDS-1:0] id_prefetch;
-  logic   [      ORDER_W-1:0] id_slot          [TX_READ_IDS];
-  logic   [ STAGE_ADDR_W-1:0] id_base          [TX_READ_IDS];
-  logic   [ BEAT_INDEX_W-1:0] id_beat          [TX_READ_IDS];
+  logic   [      ORDER_W-1:0] id_slot      [TX_READ_IDS];
+  logic   [ STAGE_ADDR_W-1:0] id_base      [TX_READ_IDS];
+  logic   [ BEAT_INDEX_W-1:0] id_beat      [TX_READ_IDS];
   logic   [  TX_READ_IDS-1:0] id_error;
 
   // Order queue
-  order_t                     order_mem        [ORDER_DEPTH];
-  logic   [ BEAT_COUNT_W-1:0] order_recv       [ORDER_DEPTH];
+  order_t                     order_mem    [ORDER_DEPTH];
+  logic   [ BEAT_COUNT_W-1:0] order_recv   [ORDER_DEPTH];
   logic   [  ORDER_DEPTH-1:0] order_err;
   logic   [      ORDER_W-1:0] order_wr;
   logic   [      ORDER_W-1:0] order_rd;
   logic   [ORDER_COUNT_W-1:0] order_count;
+
+  // Reads still open per frame
+  logic   [  FRAME_TAG_W-1:0] id_tag       [TX_READ_IDS];
+  logic   [  FRAME_TAG_W-1:0] issue_tag;
+  logic   [  FRAME_TAG_W-1:0] drain_tag;
+  logic   [FRAME_READS_W-1:0] frame_reads  [ FRAME_TAGS];
+  logic   [   FRAME_TAGS-1:0] frame_closed;
+  logic                       read_done;
 
   // Staging space
   logic   [ STAGE_ADDR_W-1:0] stage_alloc;
@@ -113,7 +130,6 @@ module ul_txdma_rd
   logic                       grant_data;
   logic                       grant_pf;
   logic                       prefer_pf;
-  logic                       step_free_accept;
   logic                       order_push;
   logic   [STAGE_LEVEL_W-1:0] stage_take;
 
@@ -147,18 +163,19 @@ module ul_txdma_rd
     end
   end
 
-  assign data_pending = step_valid && (step.kind == ORDER_READ);
+  assign data_pending = step_valid;
   assign order_room = (order_count != ORDER_COUNT_W'(ORDER_DEPTH));
-  assign data_want = step_valid && (step.kind == ORDER_READ) && order_room
+  assign data_want = step_valid && order_room
                    && ((STAGE_LEVEL_W'(STAGE_DEPTH) - stage_used) >= STAGE_LEVEL_W'(step.beats));
-  assign pf_want = pf_valid && (ids_spare || !data_pending);
+  // Give data reads the IDs first unless the prefetching ring is close to running dry, because
+  // the drain waits for data in issue order and a ring with blocks in hand does not
+  assign pf_want = pf_valid && (ids_spare || !data_pending) && (pf_urgent || !data_want);
   assign grant_data = load_ok && data_want && (!pf_want || !prefer_pf);
   assign grant_pf = load_ok && pf_want && !grant_data;
-  assign step_free_accept = step_valid && (step.kind != ORDER_READ) && order_room;
 
   assign pf_accept = grant_pf;
-  assign step_ready = grant_data || step_free_accept;
-  assign order_push = grant_data || step_free_accept;
+  assign step_ready = grant_data;
+  assign order_push = grant_data;
   assign stage_take = grant_data ? STAGE_LEVEL_W'(step.beats) : '0;
 
   always_ff @(posedge clk) begin
@@ -211,7 +228,7 @@ module ul_txdma_rd
 
   // Steer the beat to its store
   assign pf_wr_en = r1_valid && id_prefetch[r1_id];
-  assign pf_wr_addr = {id_slot[r1_id], id_beat[r1_id]};
+  assign pf_wr_addr = {id_slot[r1_id][PF_BLOCK_W-1:0], id_beat[r1_id]};
   assign pf_wr_data = r1_data;
   assign stage_wr_en = r1_valid && !id_prefetch[r1_id];
   assign stage_wr_addr = id_base[r1_id] + STAGE_ADDR_W'(id_beat[r1_id]);
@@ -252,8 +269,46 @@ module ul_txdma_rd
       id_slot[free_id] <= grant_pf ? ORDER_W'(pf_block) : order_wr;
       id_base[free_id] <= stage_alloc;
       id_beat[free_id] <= '0;
+      id_tag[free_id] <= issue_tag;
     end
   end
+
+  // Count the open reads of each frame, so the drain starts a frame only when all its data is
+  // in staging and never stalls in the middle of it
+  assign read_done = r1_valid && r1_last && !id_prefetch[r1_id];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      issue_tag <= '0;
+      drain_tag <= '0;
+      frame_closed <= '0;
+      for (int t = 0; t < FRAME_TAGS; t++) begin
+        frame_reads[t] <= '0;
+      end
+    end else begin
+      for (int t = 0; t < FRAME_TAGS; t++) begin
+        logic opened;
+        logic closed;
+        opened = grant_data && (issue_tag == FRAME_TAG_W'(t));
+        closed = read_done && (id_tag[r1_id] == FRAME_TAG_W'(t));
+        if (opened && !closed) begin
+          frame_reads[t] <= frame_reads[t] + 1'b1;
+        end else if (closed && !opened) begin
+          frame_reads[t] <= frame_reads[t] - 1'b1;
+        end
+      end
+      if (grant_data && step.frame_last) begin
+        frame_closed[issue_tag] <= 1'b1;
+        issue_tag <= issue_tag + 1'b1;
+      end
+      if (order_pop && order_head.frame_last) begin
+        frame_closed[drain_tag] <= 1'b0;
+        drain_tag <= drain_tag + 1'b1;
+      end
+    end
+  end
+
+  assign order_frame_ready = frame_closed[drain_tag] && (frame_reads[drain_tag] == '0);
 
   // Keep steps in issue order
   always_ff @(posedge clk) begin
@@ -294,9 +349,8 @@ module ul_txdma_rd
 
   always_ff @(posedge clk) begin
     if (order_push) begin
-      order_mem[order_wr] <= grant_data ?
-      '{
-          kind: step.kind,
+      order_mem[order_wr] <= '{
+          kind: ORDER_READ,
           beats: step.beats,
           stage_base: stage_alloc,
           first_offset: step.first_offset,
@@ -304,10 +358,9 @@ module ul_txdma_rd
           buf_first: step.buf_first,
           buf_last: step.buf_last,
           frame_last: step.frame_last,
-          inline_bytes: step.inline_bytes,
-          discard: step.discard
-      }
-      : step;
+          inline_bytes: '0,
+          discard: 1'b0
+      };
     end
   end
 

@@ -20,6 +20,7 @@ module ul_txdma_ring
     output logic [      AXI_ADDR_W-1:0] pf_addr,
     output logic [PF_ENTRY_COUNT_W-1:0] pf_entries,
     output logic [      PF_BLOCK_W-1:0] pf_block,
+    output logic                        pf_urgent,
     input  logic                        pf_accept,
 
     // Prefetch burst complete
@@ -70,6 +71,7 @@ module ul_txdma_ring
 
   // Selection
   logic [     NUM_CLASSES-1:0] ring_empty;
+  logic [     NUM_CLASSES-1:0] ring_low;
   logic [     NUM_CLASSES-1:0] eligible;
   logic [     NUM_CLASSES-1:0] eligible_starved;
   logic [   BLOCK_COUNT_W-1:0] empty_rings;
@@ -100,6 +102,7 @@ module ul_txdma_ring
         logic [PF_ENTRY_COUNT_W-1:0] end_limit;
         logic [PF_ENTRY_COUNT_W-1:0] page_limit;
         logic [PF_ENTRY_COUNT_W-1:0] count;
+        logic                        whole;
 
         posted = (ring_tail[r] >= fetch_index[r])
                ? ring_tail[r] - fetch_index[r]
@@ -126,8 +129,14 @@ module ul_txdma_ring
           count = page_limit;
         end
 
+        // Fetch a part block only for a ring close to running dry. Each read holds an ID
+        // for a whole memory latency whatever its length, and a ring kept full by software
+        // would otherwise fetch every posted entry alone.
+        whole = (posted_limit >= end_limit) || (posted_limit >= page_limit);
+
         cand_work[r] <= ring_enable[r] && (posted != '0) && (fetch_index[r] < ring_size[r])
-                      && (queue_count[r] != QUEUE_COUNT_W'(RING_QUEUE_DEPTH));
+                      && (queue_count[r] != QUEUE_COUNT_W'(RING_QUEUE_DEPTH))
+                      && (whole || ring_low[r]);
         cand_entries[r] <= count;
         cand_addr[r] <= ring_base[r]
                       + {{(AXI_ADDR_W - RING_IDX_W - ENTRY_ADDR_SHIFT){1'b0}},
@@ -141,6 +150,7 @@ module ul_txdma_ring
     empty_rings = '0;
     for (int r = 0; r < NUM_CLASSES; r++) begin
       ring_empty[r] = (queue_count[r] == '0);
+      ring_low[r]   = (queue_count[r] <= QUEUE_COUNT_W'(1));
       empty_rings   = empty_rings + BLOCK_COUNT_W'(ring_empty[r]);
     end
     shared_ok = (free_count > empty_rings);
@@ -185,6 +195,7 @@ module ul_txdma_ring
   assign pf_addr    = cand_addr[select_ring];
   assign pf_entries = cand_entries[select_ring];
   assign pf_block   = alloc_block;
+  assign pf_urgent  = ring_low[select_ring];
   assign issue      = pf_valid && pf_accept;
 
   // Entry view for the parser

@@ -609,9 +609,9 @@ module tb_txdma;
   // ------------------------------------------------------------------
   // Page store model
   // ------------------------------------------------------------------
-  int unsigned              rsv_pages_q      [$];
-  int unsigned              rsv_class_q      [$];
-  logic        [LINE_W-1:0] lines            [$];
+  // Admissions per class, since frames of different classes may be written out of order
+  int unsigned              rsv_pages_q      [NUM_CLASSES] [$];
+  logic        [LINE_W-1:0] lines            [          $];
   int                       line_class;
   int unsigned              rsv_window;
   int unsigned              wr_hold;
@@ -638,8 +638,7 @@ module tb_txdma;
       rsv_ready_random <= 1'b0;
       wr_ready_random  <= 1'b0;
       fr_ready_random  <= 1'b0;
-      rsv_pages_q.delete();
-      rsv_class_q.delete();
+      foreach (rsv_pages_q[c]) rsv_pages_q[c].delete();
       lines.delete();
       line_class = -1;
       rsv_window = 0;
@@ -653,8 +652,7 @@ module tb_txdma;
         end
         pending[r].delete();
       end
-      rsv_pages_q.delete();
-      rsv_class_q.delete();
+      foreach (rsv_pages_q[c]) rsv_pages_q[c].delete();
       lines.delete();
     end else begin
       // Admissions
@@ -662,8 +660,7 @@ module tb_txdma;
         if (page.rsv_pages > FRAME_PAGES_MAX) begin
           fail($sformatf("admission with %0d pages", page.rsv_pages));
         end
-        rsv_pages_q.push_back(page.rsv_pages);
-        rsv_class_q.push_back(page.rsv_class);
+        rsv_pages_q[page.rsv_class].push_back(page.rsv_pages);
       end
       if (rsv_block_windows && (rsv_window == 0) && chance(1)) begin
         rsv_window = rand_range(500, 3000);
@@ -678,17 +675,13 @@ module tb_txdma;
 
       // Lines
       if (page.wr_valid && page.wr_ready) begin
-        if (rsv_pages_q.size() == 0) fail($sformatf("line without a reservation"));
+        if (rsv_pages_q[page.wr_class].size() == 0) fail($sformatf("line without a reservation"));
         if (lines.size() == 0) line_class = page.wr_class;
         else if (line_class != int'(page.wr_class))
           fail($sformatf("lines of two classes interleaved"));
-        if ((rsv_class_q.size() != 0) && (rsv_class_q[0] != page.wr_class)) begin
-          fail($sformatf(
-               "line of class %0d under a reservation of class %0d", page.wr_class, rsv_class_q[0]
-               ));
-        end
         lines.push_back(page.wr_data);
-        if ((rsv_pages_q.size() != 0) && (lines.size() > rsv_pages_q[0] * LINE_LIMIT)) begin
+        if ((rsv_pages_q[page.wr_class].size() != 0)
+            && (lines.size() > rsv_pages_q[page.wr_class][0] * LINE_LIMIT)) begin
           fail($sformatf("more lines than reserved pages hold"));
         end
       end
@@ -787,25 +780,20 @@ module tb_txdma;
     end else if (fr.frame_len != 0) begin
       fail($sformatf("error record with frame_len %0d", fr.frame_len));
     end
-    // Every frame, error records included, was admitted in frame order
-    if (rsv_pages_q.size() == 0) begin
+    // Every frame, error records included, was admitted in the frame order of its class
+    if (rsv_pages_q[ring].size() == 0) begin
       fail($sformatf("class %0d index %0d: frame without an admission", ring, exp.index));
     end else begin
-      if (rsv_class_q[0] != ring) begin
-        fail($sformatf("class %0d index %0d: admitted as class %0d", ring, exp.index, rsv_class_q[0]
-             ));
-      end
-      if (rsv_pages_q[0] != exp.rsv_pages) begin
+      if (rsv_pages_q[ring][0] != exp.rsv_pages) begin
         fail($sformatf(
              "class %0d index %0d: %0d pages reserved, expected %0d",
              ring,
              exp.index,
-             rsv_pages_q[0],
+             rsv_pages_q[ring][0],
              exp.rsv_pages
              ));
       end
-      void'(rsv_pages_q.pop_front());
-      void'(rsv_class_q.pop_front());
+      void'(rsv_pages_q[ring].pop_front());
     end
     if (fr_pages != exp.rsv_pages) begin
       fail($sformatf(

@@ -46,12 +46,16 @@ bind ul_txdma ul_txdma_chk u_txdma_chk (
     .stage_rd_addr  (stage_rd_addr),
     .inline_push    (inline_push),
     .inline_in_ready(inline_in_ready),
-    .cmd_push       (cmd_push),
+    .cmd_push       (gather_push),
     .cmd_in_ready   (cmd_in_ready),
+    .free_push      (free_push),
+    .free_in_ready  (free_in_ready),
     .chunk_push     (u_drain.b_valid),
     .chunk_in_ready (u_drain.fifo_in_ready),
     .inline_level   (u_inline_fifo.level),
     .inline_hold    (u_inline_fifo.hold_count),
     .info_level     (u_info_fifo.level),
-    .info_hold      (u_info_fifo.hold_count)
+    .info_hold      (u_info_fifo.hold_count),
+    .free_level     (u_free_fifo.level),
+    .free_hold      (u_free_fifo.hold_count)
 );

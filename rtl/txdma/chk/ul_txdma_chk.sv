@@ -59,6 +59,8 @@ module ul_txdma_chk
     input logic inline_in_ready,
     input logic cmd_push,
     input logic cmd_in_ready,
+    input logic free_push,
+    input logic free_in_ready,
     input logic chunk_push,
     input logic chunk_in_ready,
 
@@ -66,7 +68,9 @@ module ul_txdma_chk
     input logic [$clog2(INLINE_FIFO_DEPTH+1)-1:0] inline_level,
     input logic [                            1:0] inline_hold,
     input logic [  $clog2(INFO_FIFO_DEPTH+1)-1:0] info_level,
-    input logic [                            1:0] info_hold
+    input logic [                            1:0] info_hold,
+    input logic [  $clog2(FREE_FIFO_DEPTH+1)-1:0] free_level,
+    input logic [                            1:0] free_hold
 );
 
   localparam int unsigned READ_IDS = 16;
@@ -248,6 +252,8 @@ module ul_txdma_chk
   assert property (@(posedge clk) disable iff (!rst_n || cleared) inline_push |-> inline_in_ready);
   cmd_room :
   assert property (@(posedge clk) disable iff (!rst_n || cleared) cmd_push |-> cmd_in_ready);
+  free_room :
+  assert property (@(posedge clk) disable iff (!rst_n || cleared) free_push |-> free_in_ready);
   chunk_room :
   assert property (@(posedge clk) disable iff (!rst_n || cleared) chunk_push |-> chunk_in_ready);
 
@@ -258,5 +264,8 @@ module ul_txdma_chk
   info_fifo_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
     (info_level <= INFO_FIFO_DEPTH) && (info_hold <= 2'd2));
+  free_fifo_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (free_level <= FREE_FIFO_DEPTH) && (free_hold <= 2'd2));
 
 endmodule
