@@ -834,6 +834,98 @@ An inline frame (NUM_BUFFERS 0 and FLAGS.INLINE) of at most 192 bytes is carried
 
 A descriptor with INLINE set and NUM_BUFFERS 0 always occupies 1 + ceil(min(FRAME_LEN, 192) / 64) entries, also when it is malformed. A descriptor with INLINE set, 1 to 4 buffers and a FRAME_LEN of at most 192 is a gather descriptor. With INLINE set, a FRAME_LEN above 192 is always malformed. A descriptor is malformed, and completes with status DESC_ERROR without sending anything, when NUM_BUFFERS is above 4, NUM_BUFFERS is 0 without INLINE, an inline FRAME_LEN is above 192, the buffer lengths do not add up to FRAME_LEN, FRAME_LEN is outside 60 to 1,996, SC is above 7, or LAUNCH is set with LAUNCH_SEC of 2^33 or more or LAUNCH_NS of 10^9 or more. A frame whose buffer read returns an error response completes with status BUS_ERROR. A descriptor entry whose own read returns an error completes as a one-entry BUS_ERROR record. Error records are completed in ring order with the other frames of their ring, with no PN and a zero timestamp.
 
+Transmit reads and line rate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The transmit DMA reads descriptors and gather buffers with IDs 0x00 to 0x0F, at most 16 reads at a time, and frees an ID with the last beat of its read. Descriptors are prefetched in blocks of up to four ring entries, one read of up to 256 bytes. A block never crosses a 4 KB boundary or the end of the ring. A ring that still holds more than one unconsumed block is fetched only in whole blocks of four entries, so a ring that software keeps full costs a quarter of a read per entry. Each gather buffer is read in bursts of 16 beats counted from the beat that holds its first byte, and a burst is cut short only at the end of the buffer or at a 4 KB boundary. A buffer of B bytes that starts at byte offset o within a 16-byte beat and crosses no 4 KB boundary therefore takes ceil(ceil((o mod 16 + B) / 16) / 16) reads. Data reads take a free ID before a prefetch for a ring that still holds a block.
+
+A gathered frame is written to the page store only when every one of its reads has returned. An inline frame or an error record needs no read and may reach the page store ahead of a gathered frame of another class that waits for its data. Frames of one class always reach the page store in ring order.
+
+Because an ID is held for a whole memory round trip whatever the length of its read, the sustained rate of a stream is set by the reads in flight that it needs:
+
+N = R x T_hold / T_wire
+
+where R is the mean number of reads per frame (data reads plus the frame's share of its descriptor block), T_hold is the mean time from a read's address handshake to its last beat (memory latency plus about 41 ns for 16 beats), and T_wire is the mean wire time of a frame at 25 Gb/s, 0.32 ns per wire byte of "Wire length" (gap included). Transmit sustains 25 Gb/s on a stream whose N is at most 16 over the stream. Stretches of a random stream above the mean are covered by the frames already queued in the page store. A stream whose N is above 16 runs at 25 Gb/s x 16 / N at most.
+
+The table gives the arithmetic of the streams that the tests measure, for MACsec frames with an SCI (56 bytes of wire overhead) and descriptor blocks of four entries where the stream keeps its rings full.
+
+.. list-table:: Read arithmetic of the transmit streams
+   :header-rows: 1
+   :widths: 34 10 10 12 10 8 16
+
+   * - Stream
+     - R
+     - Wire bytes
+     - Latency
+     - T_hold
+     - N
+     - Line rate
+   * - 64-byte inline frames, two per 256-byte read
+     - 0.5
+     - 120
+     - 200 ns to 1 us
+     - 0.64 us
+     - 8.3
+     - yes
+   * - The same at a fixed latency
+     - 0.5
+     - 120
+     - 1 us
+     - 1.04 us
+     - 13.6
+     - yes
+   * - Random FRAME_LEN 64 to 1,996 in 1 to 4 buffers at any alignment (5.88 data reads)
+     - 6.13
+     - 1,085
+     - 200 ns to 1 us
+     - 0.64 us
+     - 11.3
+     - yes
+   * - The same at a fixed latency
+     - 6.13
+     - 1,085
+     - 1 us
+     - 1.04 us
+     - 18.4
+     - no, 21.7 Gb/s at most
+   * - 70 % 64-byte inline frames, 30 % random gathered frames with one read per descriptor
+     - 2.41
+     - 410
+     - 200 ns to 1 us
+     - 0.64 us
+     - 11.8
+     - yes
+   * - 85 % 64-byte inline frames, 15 % random gathered frames with one read per descriptor
+     - 1.46
+     - 265
+     - 200 ns to 1 us
+     - 0.64 us
+     - 11.0
+     - yes
+   * - Random FRAME_LEN 64 to 1,996 in one buffer aligned to 256 bytes
+     - 4.77
+     - 1,085
+     - 1 us
+     - 1.04 us
+     - 14.3
+     - yes
+   * - FRAME_LEN a multiple of 256, 256 to 1,792, in one buffer aligned to 256 bytes
+     - k + 0.25
+     - 256k + 56
+     - 1 us
+     - 1.04 us
+     - 13.0 at most
+     - yes
+   * - FRAME_LEN 257 in one buffer aligned to 256 bytes
+     - 2.25
+     - 313
+     - 1 us
+     - 1.04 us
+     - 23.4
+     - no, 17.1 Gb/s at most
+
+The data reads of the random gathered frames count the test's layout, in which one buffer in five is placed across a 4 KB boundary. A 64-byte frame in a gather buffer needs 1.25 reads for 120 wire bytes (N = 21 at 200 ns to 1 us), so send short frames inline.
+
 Transmit completion record
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
