@@ -20,7 +20,8 @@ interface ul_page_if;
   logic      [     LINE_W-1:0] wr_data;
   logic                        wr_ready;
 
-  // Enqueue the frame whose lines were written since the last enqueue
+  // Enqueue the frame whose lines were written since the last enqueue. Frames of one class are
+  // written in admission order, and frames of different classes in any order.
   logic                        fr_valid;
   logic      [    CLASS_W-1:0] fr_class;
   tx_frame_t                   fr;

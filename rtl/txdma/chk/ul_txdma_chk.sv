@@ -64,6 +64,12 @@ module ul_txdma_chk
     input logic chunk_push,
     input logic chunk_in_ready,
 
+    // Drain of a gathered frame
+    input logic                    drain_gather,
+    input logic                    order_valid,
+    input logic [BEAT_COUNT_W-1:0] order_beats,
+    input logic [BEAT_COUNT_W-1:0] order_received,
+
     // RAM-backed FIFOs
     input logic [$clog2(INLINE_FIFO_DEPTH+1)-1:0] inline_level,
     input logic [                            1:0] inline_hold,
@@ -256,6 +262,11 @@ module ul_txdma_chk
   assert property (@(posedge clk) disable iff (!rst_n || cleared) free_push |-> free_in_ready);
   chunk_room :
   assert property (@(posedge clk) disable iff (!rst_n || cleared) chunk_push |-> chunk_in_ready);
+
+  // A gathered frame starts only with all its reads returned, so it never waits for data
+  gather_data_in :
+  assert property (@(posedge clk) disable iff (!rst_n || cleared)
+    drain_gather |-> order_valid && (order_received == order_beats));
 
   // RAM-backed FIFOs stay within their depth and their two output registers
   inline_fifo_bound :
