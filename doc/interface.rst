@@ -845,9 +845,9 @@ Because an ID is held for a whole memory round trip whatever the length of its r
 
 N = R x T_hold / T_wire
 
-where R is the mean number of reads per frame (data reads plus the frame's share of its descriptor block), T_hold is the mean time from a read's address handshake to its last beat (memory latency plus about 41 ns for 16 beats), and T_wire is the mean wire time of a frame at 25 Gb/s, 0.32 ns per wire byte of "Wire length" (gap included). Transmit sustains 25 Gb/s on a stream whose N is at most 16 over the stream. Stretches of a random stream above the mean are covered by the frames already queued in the page store. A stream whose N is above 16 runs at 25 Gb/s x 16 / N at most.
+where R is the mean number of reads per frame (data reads plus the frame's share of its descriptor block), T_hold is the mean time from a read's address handshake to its last beat, and T_wire is the mean wire time of a frame at 25 Gb/s, 0.32 ns per wire byte of "Wire length" (gap included). T_hold is the memory latency plus about 70 ns for the beats of a 16-beat read, which the memory can interleave with other reads. Transmit sustains 25 Gb/s on a stream whose N is at most 16 over the stream. Stretches of a random stream above the mean are covered by the frames already queued in the page store. A stream whose N is above 16 runs at 25 Gb/s x 16 / N at most.
 
-The table gives the arithmetic of the streams that the tests measure, for MACsec frames with an SCI (56 bytes of wire overhead) and descriptor blocks of four entries where the stream keeps its rings full.
+The table gives the arithmetic of the streams that the tests measure. It counts MACsec frames without an SCI (48 bytes of wire overhead), the shorter wire time and so the harder case, and descriptor blocks of four entries where the stream keeps its rings full.
 
 .. list-table:: Read arithmetic of the transmit streams
    :header-rows: 1
@@ -862,69 +862,76 @@ The table gives the arithmetic of the streams that the tests measure, for MACsec
      - Line rate
    * - 64-byte inline frames, two per 256-byte read
      - 0.5
-     - 120
+     - 112
      - 200 ns to 1 us
-     - 0.64 us
-     - 8.3
+     - 0.67 us
+     - 9.3
      - yes
    * - The same at a fixed latency
      - 0.5
-     - 120
+     - 112
      - 1 us
-     - 1.04 us
-     - 13.6
+     - 1.07 us
+     - 14.9
      - yes
-   * - Random FRAME_LEN 64 to 1,996 in 1 to 4 buffers at any alignment (5.88 data reads)
+   * - Random FRAME_LEN 64 to 1,996 in 1 to 4 buffers at any alignment, one buffer in five across a 4 KB boundary (5.88 data reads)
      - 6.13
-     - 1,085
+     - 1,077
      - 200 ns to 1 us
-     - 0.64 us
-     - 11.3
+     - 0.67 us
+     - 11.9
      - yes
    * - The same at a fixed latency
      - 6.13
-     - 1,085
+     - 1,077
      - 1 us
-     - 1.04 us
-     - 18.4
-     - no, 21.7 Gb/s at most
-   * - 70 % 64-byte inline frames, 30 % random gathered frames with one read per descriptor
-     - 2.41
-     - 410
+     - 1.07 us
+     - 19.0
+     - no, 21.0 Gb/s at most
+   * - Random FRAME_LEN 60 to 1,996 (one in ten 60 and one in ten 1,996 bytes) in pieces of at most 700 bytes, a third of the frames up to 192 bytes gathered and the rest inline (5.45 data reads)
+     - 5.73
+     - 1,092
      - 200 ns to 1 us
-     - 0.64 us
-     - 11.8
-     - yes
-   * - 85 % 64-byte inline frames, 15 % random gathered frames with one read per descriptor
-     - 1.46
-     - 265
-     - 200 ns to 1 us
-     - 0.64 us
+     - 0.67 us
      - 11.0
+     - yes
+   * - 70 % 64-byte inline frames, 30 % random gathered frames as above with one read per descriptor
+     - 2.41
+     - 401
+     - 200 ns to 1 us
+     - 0.67 us
+     - 12.6
+     - yes
+   * - 85 % 64-byte inline frames, 15 % random gathered frames as above with one read per descriptor
+     - 1.46
+     - 257
+     - 200 ns to 1 us
+     - 0.67 us
+     - 11.9
      - yes
    * - Random FRAME_LEN 64 to 1,996 in one buffer aligned to 256 bytes
      - 4.77
-     - 1,085
+     - 1,077
      - 1 us
-     - 1.04 us
-     - 14.3
+     - 1.07 us
+     - 14.8
      - yes
-   * - FRAME_LEN a multiple of 256, 256 to 1,792, in one buffer aligned to 256 bytes
+   * - FRAME_LEN 256k (k = 1 to 7) in one buffer aligned to 256 bytes
      - k + 0.25
-     - 256k + 56
+     - 256k + 48
      - 1 us
-     - 1.04 us
-     - 13.0 at most
+     - 1.07 us
+     - 13.7 at most
      - yes
    * - FRAME_LEN 257 in one buffer aligned to 256 bytes
      - 2.25
-     - 313
+     - 305
      - 1 us
-     - 1.04 us
-     - 23.4
-     - no, 17.1 Gb/s at most
+     - 1.07 us
+     - 24.7
+     - no, 16.2 Gb/s at most
 
-The data reads of the random gathered frames count the test's layout, in which one buffer in five is placed across a 4 KB boundary. A 64-byte frame in a gather buffer needs 1.25 reads for 120 wire bytes (N = 21 at 200 ns to 1 us), so send short frames inline.
+The figures are computed from the layout of each stream, not measured. A 64-byte frame in a gather buffer needs 1.25 reads for 112 wire bytes (N = 23.4 at 200 ns to 1 us), so send short frames inline.
 
 Transmit completion record
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
