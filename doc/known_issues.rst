@@ -7,12 +7,9 @@ Failing tests
 -------------
 
 - None on the simulator. ``dv/known_failing.list`` is empty.
-- ``throughput`` (seed 7), ``txdma_rate_mixed_short`` (seed 16) and ``time_pins_traffic`` (seed 77) fail on the Verilator build of ``make coverage`` and pass on the simulator. They are listed with their reasons in ``dv/known_failing_verilator.list``, which only ``make coverage`` reads. The two simulators draw different random streams from the same seed. The cause in ``time_pins_traffic`` is not found, and a race in the testbench is possible.
-
-Missed targets
---------------
-
-- Transmit throughput misses 25 Gb/s on some random streams. The Verilator run of ``throughput`` at seed 7 took 26,027 cycles where line rate allows 25,924, and ``txdma_rate_mixed_short`` gave 24.90 Gb/s on Verilator at seed 16 and 24.75 Gb/s and 24.96 Gb/s on the simulator at seeds 101 and 103. The cause has not been found.
+- ``time_pins_traffic`` (seed 77) fails on the Verilator build of ``make coverage`` and passes on the simulator. The two simulators draw different random streams from the same seed. The cause is not found, and a race in the testbench is possible.
+- ``throughput`` (seed 7) missed line rate on the Verilator build before the transmit DMA let inline frames pass gathered frames, and has not been run on Verilator since. It passes on the simulator.
+- Both are listed with their reasons in ``dv/known_failing_verilator.list``, which only ``make coverage`` reads.
 
 Limits of the design
 --------------------
@@ -23,6 +20,7 @@ Limits of the design
 - Gate times refer to the SFD, as launch times do, so /S/ and the preamble of a frame at the first start position of a window can leave before its gate opens, by less than 2.88288 ns at 25 Gb/s and 8.48848 ns at 10 Gb/s (3.38288 ns and 11.48848 ns during a forward slew). Bytes from the end of the launch times that the start position owns onward always lie in the window.
 - While a forward slew runs, a launch-time frame at 10 Gb/s less than 2 ns after its opening can complete as GATE, and after a cycle start that the gate-list engine takes late, one less than 11 ns (25 Gb/s) or 17 ns (10 Gb/s) after it. While a backward slew runs, a frame of at most 88 wire bytes at 25 Gb/s that ends less than 1.6 ns before its close can complete as GATE or wait.
 - After a step or set while a list runs, the fall of the gate-list settling flag is bounded (384 cycles) but not exact, so the outcomes of Qbv classes in that time are not predicted to the cycle.
+- The transmit DMA keeps at most 16 reads in flight, so a stream whose reads in flight N (see "Transmit reads and line rate" in the specification) is above 16 runs below 25 Gb/s. Random frames of 64 to 1,996 bytes in 1 to 4 unaligned buffers at a fixed latency of 1 us need N = 19.0 and run at 21.0 Gb/s at most by that arithmetic. At the random latency of 200 ns to 1 us that the requirements name, the same stream needs N = 11.9.
 - Two full classes can hold the whole shared pool of the page store (2 x 32 pages), and a third class then streams with its own 8 pages only. ``make test TEST=cbs_rate`` saw the line idle for 6,712 bytes in the first 5 us while two shaped classes filled the pool, and full rate after that.
 - The scheduler keeps best-effort frames away from a pending launch time with a wire time taken at +1000 ppm, so it can lose up to one start position before a launch-time frame.
 - OutPktsTooLong never counts, because a frame too long for the SecY is refused earlier as DESC_ERROR. A transmit frame released or completed during the counter sweep after the hard reset is not counted.
