@@ -48,7 +48,6 @@ module ul_txdma_ring
   localparam int unsigned PAGE_ENTRIES_W = 6;
 
   // Ring state
-  logic [      RING_IDX_W-1:0] tail             [NUM_CLASSES];
   logic [      RING_IDX_W-1:0] fetch_index      [NUM_CLASSES];
   logic [      RING_IDX_W-1:0] head_index       [NUM_CLASSES];
   logic [      PF_ENTRY_W-1:0] head_slot        [NUM_CLASSES];
@@ -85,18 +84,6 @@ module ul_txdma_ring
   logic [      PF_BLOCK_W-1:0] pop_block;
   logic                        pop_last;
 
-  // Register the tails, because the count of posted entries that follows misses the clock
-  // when it starts at the register block's ports
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      for (int r = 0; r < NUM_CLASSES; r++) begin
-        tail[r] <= '0;
-      end
-    end else begin
-      tail <= ring_tail;
-    end
-  end
-
   // Compute each ring's next prefetch
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -117,9 +104,9 @@ module ul_txdma_ring
         logic [PF_ENTRY_COUNT_W-1:0] count;
         logic                        whole;
 
-        posted = (tail[r] >= fetch_index[r])
-               ? tail[r] - fetch_index[r]
-               : ring_size[r] - fetch_index[r] + tail[r];
+        posted = (ring_tail[r] >= fetch_index[r])
+               ? ring_tail[r] - fetch_index[r]
+               : ring_size[r] - fetch_index[r] + ring_tail[r];
         to_end = ring_size[r] - fetch_index[r];
         page_entry = ring_base[r][ENTRY_ADDR_SHIFT+:PAGE_ENTRIES_W]
                    + fetch_index[r][PAGE_ENTRIES_W-1:0];
