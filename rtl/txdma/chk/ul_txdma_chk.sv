@@ -59,14 +59,24 @@ module ul_txdma_chk
     input logic inline_in_ready,
     input logic cmd_push,
     input logic cmd_in_ready,
+    input logic free_push,
+    input logic free_in_ready,
     input logic chunk_push,
     input logic chunk_in_ready,
+
+    // Drain of a gathered frame
+    input logic                    drain_gather,
+    input logic                    order_valid,
+    input logic [BEAT_COUNT_W-1:0] order_beats,
+    input logic [BEAT_COUNT_W-1:0] order_received,
 
     // RAM-backed FIFOs
     input logic [$clog2(INLINE_FIFO_DEPTH+1)-1:0] inline_level,
     input logic [                            1:0] inline_hold,
     input logic [  $clog2(INFO_FIFO_DEPTH+1)-1:0] info_level,
-    input logic [                            1:0] info_hold
+    input logic [                            1:0] info_hold,
+    input logic [  $clog2(FREE_FIFO_DEPTH+1)-1:0] free_level,
+    input logic [                            1:0] free_hold
 );
 
   localparam int unsigned READ_IDS = 16;
@@ -248,8 +258,15 @@ module ul_txdma_chk
   assert property (@(posedge clk) disable iff (!rst_n || cleared) inline_push |-> inline_in_ready);
   cmd_room :
   assert property (@(posedge clk) disable iff (!rst_n || cleared) cmd_push |-> cmd_in_ready);
+  free_room :
+  assert property (@(posedge clk) disable iff (!rst_n || cleared) free_push |-> free_in_ready);
   chunk_room :
   assert property (@(posedge clk) disable iff (!rst_n || cleared) chunk_push |-> chunk_in_ready);
+
+  // A gathered frame starts only with all its reads returned, so it never waits for data
+  gather_data_in :
+  assert property (@(posedge clk) disable iff (!rst_n || cleared)
+    drain_gather |-> order_valid && (order_received == order_beats));
 
   // RAM-backed FIFOs stay within their depth and their two output registers
   inline_fifo_bound :
@@ -258,5 +275,8 @@ module ul_txdma_chk
   info_fifo_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
     (info_level <= INFO_FIFO_DEPTH) && (info_hold <= 2'd2));
+  free_fifo_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (free_level <= FREE_FIFO_DEPTH) && (free_hold <= 2'd2));
 
 endmodule
