@@ -31,6 +31,9 @@ SIM_CONFIG   ?= dv/coverage/coverage.vlt
 SIM_BUILD_JOBS ?= $(JOBS)
 export SIM_CONFIG SIM_BUILD_JOBS
 
+# Extra options of the regression runner, such as --save-durations
+RUN_OPTIONS ?=
+
 # Run every list line, or one test with TEST=name [SEED=n]
 ifneq ($(TEST),)
   TEST_SELECT = --test $(TEST) $(if $(SEED),--seed $(SEED))
@@ -49,14 +52,14 @@ lint:
 
 test:
 	$(PYTHON) dv/run_tests.py --sim-cmd "$(SIM_CMD)" --sim-name $(SIM) \
-	  --jobs $(JOBS) --timeout $(TIMEOUT) --build $(BUILD)/test $(TEST_SELECT)
+	  --jobs $(JOBS) --timeout $(TIMEOUT) --build $(BUILD)/test $(TEST_SELECT) $(RUN_OPTIONS)
 
 coverage:
 	rm -rf $(BUILD)/coverage
 	@run=0; \
 	$(PYTHON) dv/run_tests.py --sim-cmd "$(SIM_verilator)" --sim-name verilator --prebuild \
 	  --jobs $(JOBS) --timeout $(TIMEOUT) --build $(BUILD)/coverage --known $(COV_KNOWN) \
-	  --results $(BUILD)/coverage/results.tsv || run=1; \
+	  --results $(BUILD)/coverage/results.tsv $(RUN_OPTIONS) || run=1; \
 	$(PYTHON) dv/coverage/report.py --results $(BUILD)/coverage/results.tsv --known $(COV_KNOWN) \
 	  --merged $(BUILD)/coverage/merged.dat --points $(COVER_POINTS) --exclusions $(EXCLUSIONS) \
 	  --minimum $(COV_MINIMUM) --holes $(BUILD)/coverage/holes.md || run=1; \

@@ -7,8 +7,11 @@ import glob
 import os
 import re
 import shlex
+import signal
+import statistics
 import subprocess
 import sys
+import threading
 import time
 
 BUILD_FAILED = 3
@@ -109,49 +112,140 @@ def source_bytes(filelist):
     return total
 
 
-def prebuild(tests, args):
-    """Build the large testbenches one at a time on every job, and return the ones that failed.
+def run_measured(command, log, env, timeout):
+    """Run a command and return its exit code, or None on a time-out, and its CPU seconds."""
+    process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, env=env)
+    expired = threading.Event()
 
-    The small testbenches build at their first test on one job each, so that their tests
-    can start while the others build.
+    # Signal the process by its id, since Popen.kill() would poll and could reap it
+    # before wait4 reads its usage
+    def stop():
+        expired.set()
+        try:
+            os.kill(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+    timer = threading.Timer(timeout, stop) if timeout else None
+    if timer:
+        timer.start()
+    try:
+        _, status, usage = os.wait4(process.pid, 0)
+    finally:
+        if timer:
+            timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    cpu = usage.ru_utime + usage.ru_stime
+    return (None if expired.is_set() else process.returncode), cpu
+
+
+def read_durations(path, sim_name):
+    """CPU seconds per test name from a file of NAME SIMULATOR SECONDS lines.
+
+    A test with no line for this simulator takes another simulator's figure, which is
+    good enough for the order.
+    """
+    own = {}
+    other = {}
+    if not path or not os.path.exists(path):
+        return own
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            fields = text.split("#", 1)[0].split()
+            if not fields:
+                continue
+            try:
+                seconds = float(fields[2]) if len(fields) == 3 else None
+            except ValueError:
+                seconds = None
+            if seconds is None:
+                print(f"regression: {path}:{number}: unparsed line ignored for the order", flush=True)
+                continue
+            (own if fields[1] == sim_name else other)[fields[0]] = seconds
+    return {**other, **own}
+
+
+def save_durations(path, sim_name, results):
+    """Write the CPU seconds of the tests that ran into the durations file, keeping the others."""
+    rows = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for text in handle:
+                fields = text.split("#", 1)[0].split()
+                if len(fields) == 3:
+                    rows[(fields[0], fields[1])] = fields[2]
+    for row in results:
+        if row[2] in ("pass", "known"):
+            rows[(row[0], sim_name)] = row[7]
+    with open(path, "w") as handle:
+        handle.write("# CPU seconds of each test, used only to start the longest tests first.\n")
+        handle.write("# Written by dv/run_tests.py --save-durations after a full run.\n")
+        for (name, sim), seconds in sorted(rows.items()):
+            handle.write(f"{name} {sim} {seconds}\n")
+
+
+def longest_first(tests, durations):
+    """Order the tests by their recorded time, longest first.
+
+    A test with no record takes the median of its testbench's recorded tests, so that a
+    new test of a slow testbench still starts early.
+    """
+    bench_times = {}
+    for test in tests:
+        if test.name in durations:
+            bench_times.setdefault((test.filelist, test.top), []).append(durations[test.name])
+
+    def estimate(test):
+        if test.name in durations:
+            return durations[test.name]
+        return statistics.median(bench_times.get((test.filelist, test.top), [0.0]))
+
+    return sorted(tests, key=lambda test: -estimate(test))
+
+
+def build_bench(filelist, top, jobs, args):
+    """Build one testbench on the given jobs; return an error text, or an empty one."""
+    start = time.time()
+    workdir = os.path.join(args.build, args.sim_name, "build", top)
+    os.makedirs(workdir, exist_ok=True)
+    log_path = os.path.join(workdir, "log")
+    env = dict(os.environ, SIM_BUILD_ONLY="1", SIM_BUILD_JOBS=str(jobs))
+    command = shlex.split(args.sim_cmd) + [workdir, filelist, top, "1", ""]
+    print(f"build: {top} ({filelist}) on {jobs} jobs", flush=True)
+    with open(log_path, "w") as log:
+        code, cpu = run_measured(command, log, env, 0)
+    elapsed = time.time() - start
+    if code != 0:
+        print(f"build: FAIL {top} after {elapsed:.0f} s [{log_path}]", flush=True)
+        return f"build failed with code {code} [{log_path}]"
+    print(f"build: {top} ready in {elapsed:.0f} s, {cpu:.0f} CPU s", flush=True)
+    return ""
+
+
+def prebuild(tests, args):
+    """Build every testbench before its tests start, and return the ones that failed.
+
+    The large testbenches build one at a time on every job, then the small ones build
+    side by side on one job each, so that no test waits for a build while holding a job.
     """
     benches = []
     for test in tests:
         key = (test.filelist, test.top)
-        if key not in benches and source_bytes(test.filelist) > args.large_bench:
+        if key not in benches and os.path.exists(test.filelist):
             benches.append(key)
+    large = [key for key in benches if source_bytes(key[0]) > args.large_bench]
+    small = [key for key in benches if key not in large]
     failed = {}
-    for filelist, top in benches:
-        start = time.time()
-        workdir = os.path.join(args.build, args.sim_name, "build", top)
-        os.makedirs(workdir, exist_ok=True)
-        log_path = os.path.join(workdir, "log")
-        env = dict(os.environ, SIM_BUILD_ONLY="1", SIM_BUILD_JOBS=str(max(1, args.jobs)))
-        command = shlex.split(args.sim_cmd) + [workdir, filelist, top, "1", ""]
-        print(f"build: {top} ({filelist}) on {args.jobs} jobs", flush=True)
-        with open(log_path, "w") as log:
-            code = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, env=env).returncode
-        elapsed = time.time() - start
-        if code != 0:
-            failed[(filelist, top)] = f"build failed with code {code} [{log_path}]"
-            print(f"build: FAIL {top} after {elapsed:.0f} s [{log_path}]", flush=True)
-        else:
-            print(f"build: {top} ready in {elapsed:.0f} s", flush=True)
+    for filelist, top in large:
+        error = build_bench(filelist, top, max(1, args.jobs), args)
+        if error:
+            failed[(filelist, top)] = error
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        errors = pool.map(lambda key: build_bench(key[0], key[1], 1, args), small)
+        for key, error in zip(small, errors):
+            if error:
+                failed[key] = error
     return failed
-
-
-def interleave(tests):
-    """Order the tests round-robin over testbenches, largest testbench first."""
-    groups = {}
-    for test in tests:
-        groups.setdefault((test.filelist, test.top), []).append(test)
-    order = sorted(groups, key=lambda key: -source_bytes(key[0]) if os.path.exists(key[0]) else 0)
-    ordered = []
-    while any(groups[key] for key in order):
-        for key in order:
-            if groups[key]:
-                ordered.append(groups[key].pop(0))
-    return ordered
 
 
 def test_workdir(test, args):
@@ -159,41 +253,41 @@ def test_workdir(test, args):
 
 
 def run_one(test, args):
+    """Run one test; return it, whether it passed, the reason if not, its wall and CPU seconds and its log."""
     workdir = test_workdir(test, args)
     os.makedirs(workdir, exist_ok=True)
     log_path = os.path.join(workdir, "log")
     start = time.time()
     try:
         if not os.path.exists(test.filelist):
-            return test, False, f"missing file list {test.filelist}", 0.0, log_path
+            return test, False, f"missing file list {test.filelist}", 0.0, 0.0, log_path
         duts = " ".join(design_modules(test.filelist))
         # Name no design module for a four-state run, which then starts at X
         if FOUR_STATE in test.plusargs:
             duts = ""
     except OSError as error:
-        return test, False, f"cannot read file list: {error}", 0.0, log_path
+        return test, False, f"cannot read file list: {error}", 0.0, 0.0, log_path
     command = shlex.split(args.sim_cmd) + [workdir, test.filelist, test.top, str(test.seed), duts] + test.plusargs \
         + [f"+test_name={test.name}"]
     env = dict(os.environ, SIM_BUILD_JOBS="1") if args.prebuild else None
     with open(log_path, "w") as log:
         try:
-            result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, timeout=args.timeout, env=env)
-            code = result.returncode
-        except subprocess.TimeoutExpired:
-            return test, False, f"time-out after {args.timeout} s", time.time() - start, log_path
+            code, cpu = run_measured(command, log, env, args.timeout)
         except OSError as error:
-            return test, False, f"cannot start simulator: {error}", time.time() - start, log_path
+            return test, False, f"cannot start simulator: {error}", time.time() - start, 0.0, log_path
     elapsed = time.time() - start
+    if code is None:
+        return test, False, f"time-out after {args.timeout} s", elapsed, cpu, log_path
     with open(log_path, errors="replace") as log:
         lines = [line.rstrip("\n") for line in log]
     passed_line = f"TEST PASSED {test.name}"
     if code == BUILD_FAILED:
-        return test, False, "did not build", elapsed, log_path
+        return test, False, "did not build", elapsed, cpu, log_path
     if code != 0:
-        return test, False, f"exit code {code}", elapsed, log_path
+        return test, False, f"exit code {code}", elapsed, cpu, log_path
     if passed_line not in (line.strip() for line in lines):
-        return test, False, f"no '{passed_line}' line", elapsed, log_path
-    return test, True, "", elapsed, log_path
+        return test, False, f"no '{passed_line}' line", elapsed, cpu, log_path
+    return test, True, "", elapsed, cpu, log_path
 
 
 def main():
@@ -210,10 +304,14 @@ def main():
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--build", default="build/test")
     parser.add_argument("--prebuild", action="store_true",
-                        help="build the large testbenches first, the others at their first test")
+                        help="build every testbench before the tests start")
     parser.add_argument("--large-bench", type=int, default=500000,
                         help="source bytes above which a testbench builds on every job")
     parser.add_argument("--results", default="", help="write one line per test to this file")
+    parser.add_argument("--durations", default="dv/tests/durations.txt",
+                        help="recorded CPU seconds per test, to start the longest tests first")
+    parser.add_argument("--save-durations", action="store_true",
+                        help="write this run's CPU seconds into the --durations file")
     args = parser.parse_args()
 
     lists = sorted(glob.glob(args.lists))
@@ -248,12 +346,11 @@ def main():
     passes = 0
     results = []
 
-    # Build the large testbenches first, then spread the tests over the testbenches
+    # Build the testbenches first, then start the longest tests first
     broken = prebuild(tests, args) if args.prebuild else {}
     runnable = [test for test in tests if (test.filelist, test.top) not in broken]
-    if args.prebuild:
-        runnable = interleave(runnable)
-    outcomes = [(test, False, broken[(test.filelist, test.top)], 0.0, "")
+    runnable = longest_first(runnable, read_durations(args.durations, args.sim_name))
+    outcomes = [(test, False, broken[(test.filelist, test.top)], 0.0, 0.0, "")
                 for test in tests if (test.filelist, test.top) in broken]
 
     def finished():
@@ -263,9 +360,11 @@ def main():
             for future in concurrent.futures.as_completed(futures):
                 yield future.result()
 
-    for test, ok, reason, elapsed, log_path in finished():
+    total_cpu = 0.0
+    for test, ok, reason, elapsed, cpu, log_path in finished():
         workdir = test_workdir(test, args)
-        label = f"{test.name} seed={test.seed} ({elapsed:.1f} s)"
+        total_cpu += cpu
+        label = f"{test.name} seed={test.seed} ({elapsed:.1f} s, {cpu:.1f} CPU s)"
         if ok:
             passes += 1
             status = "pass"
@@ -279,7 +378,7 @@ def main():
             failures += 1
             status = "fail"
             print(f"FAIL {label}: {reason} [{log_path}]", flush=True)
-        results.append((test.name, test.seed, status, f"{elapsed:.1f}", workdir, test.origin, reason))
+        results.append((test.name, test.seed, status, f"{elapsed:.1f}", workdir, test.origin, reason, f"{cpu:.1f}"))
 
     if args.results:
         os.makedirs(os.path.dirname(os.path.abspath(args.results)), exist_ok=True)
@@ -287,7 +386,12 @@ def main():
             for row in sorted(results):
                 handle.write("\t".join(str(field) for field in row) + "\n")
 
+    if args.save_durations:
+        save_durations(args.durations, args.sim_name, results)
+        print(f"regression: CPU seconds written to {args.durations}", flush=True)
+
     total = len(tests)
+    print(f"regression: {total_cpu:.0f} CPU s in the tests", flush=True)
     print(f"summary: {passes} passed, {failures} failed, {known_failures} known failing, "
           f"{total} run", flush=True)
     if total == 0 and not errors:
