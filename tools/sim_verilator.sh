@@ -23,14 +23,14 @@ key=$(echo "$filelist $top $config" | md5sum | cut -c1-12)
 objdir="build/verilator/$top-$key"
 mkdir -p "$objdir" "$workdir"
 
-# Build with line, branch and user coverage, and compile at -O1 and the
-# constructors at -O0 to keep the build of the top-level testbench short
+# Build with line, branch and user coverage. The design is compiled at -O1, and the
+# testbench and the constructors at -O0 (see testbench_opt.mk below).
 flags=(
   --binary --timing --assert
   --coverage-line --coverage-user
   -Wno-fatal -Wno-lint -Wno-style
   --x-assign unique --x-initial unique
-  --output-split 20000 --output-split-cfuncs 1000
+  --output-split 100000 --output-split-cfuncs 1000 --output-groups 0
   -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 )
 
@@ -40,8 +40,19 @@ if command -v ccache >/dev/null 2>&1; then
   flags+=(-MAKEFLAGS OBJCACHE=ccache)
 fi
 
+# Verilator folds the design into the root class, so every other class is testbench
+# code. Its tests are inlined task by task into coroutines that gcc takes about five
+# times longer to compile at -O1 than at -O0, and they were most of the build time.
+# Compile those files at the slow code's level with the slow code's header. The
+# variables are private so that the shared fast header is still built at -O1, and the
+# output groups stay off, because a group would mix the two kinds of file.
+testbench_make='TESTBENCH_OBJS := $(filter-out $(VM_PREFIX)___024root__%,$(VK_OBJS_FAST))
+$(TESTBENCH_OBJS): private override OPT_FAST = $(OPT_SLOW)
+$(TESTBENCH_OBJS): private VK_PCH_I_FAST = $(VK_PCH_I_SLOW)
+$(TESTBENCH_OBJS): $(VK_PCH_H).slow.gch'
+
 # Keep a binary whose options match and whose sources are older, whatever the job count
-identity="${flags[*]} $config -f $filelist --top-module $top"
+identity="${flags[*]} $testbench_make $config -f $filelist --top-module $top"
 binary=$objdir/V$top
 up_to_date() {
   [ -x "$binary" ] && [ -f "$objdir/V${top}__ver.d" ] || return 1
@@ -62,7 +73,8 @@ up_to_date() {
   echo "verilator --binary -f $filelist --top-module $top -Mdir $objdir"
   start=$(date +%s)
   rm -f "$objdir/identity"
-  verilator "${flags[@]}" --output-groups "$jobs" -j "$jobs" $config \
+  printf '%s\n' "$testbench_make" >"$objdir/testbench_opt.mk"
+  verilator "${flags[@]}" -MAKEFLAGS "--file=$(realpath "$objdir")/testbench_opt.mk" -j "$jobs" $config \
     -f "$filelist" --top-module "$top" -Mdir "$objdir" >"$objdir/build.log" 2>&1
   status=$?
   if [ $status -ne 0 ]; then
