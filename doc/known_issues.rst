@@ -42,7 +42,7 @@ Verification gaps
 - One mutant row is waived (36 in ``ul_txsched_gcl_change``), with its reason in ``dv/mutants/waived.tsv``. Its fault only makes a change time known 69 cycles later, within the bound of 420 cycles that the specification gives, which no test from the model can observe. Rows 23 and 27 in ``ul_secy_rx_parse`` change the parse state only between frames, where the receive MAC never delivers a word, so they are caught by a bound assertion on the parse state and not by a difference at the ports.
 - The second draw of mutant rows (32 to 43) fell on the gate-list engine, the credit-based shaper and the counter bank. No mutant row lies in ``ul_txsched_gate``, the counter paths of the SecYs or the time pins of ``ul_phc``.
 - The two-state runs did not catch a read one past the end of an array in the counter bank, so ``lib_cnt_bank_four_state`` runs that test again in four states from X. Every other test runs from a two-state random start only.
-- ``.ci/run`` took 32 minutes on an 8-core machine and 184 CPU minutes in all (``make coverage`` 133 of them, with 7.5 minutes of wall time for the top-level Verilator build on 8 jobs and 9 minutes for the longest test, ``rx_replay_bad_icv``, which Verilator runs about seven times slower than the simulator). A 2-core machine therefore needs about 95 minutes, above the budget of about 2.5 CPU hours that would keep it well inside two hours.
+- ``.ci/run`` took 32 minutes on an 8-core machine and 184 CPU minutes in all (``make coverage`` 133 of them, with 7.5 minutes of wall time for the top-level Verilator build on 8 jobs and 9 minutes for the longest test, ``rx_replay_bad_icv``, which Verilator runs about seven times slower than the simulator). The testbench classes of the Verilator builds are now compiled at -O0. On a machine loaded 20 to 45 on 8 cores, the ``tb_top`` build of ``make coverage`` took 2,621 CPU seconds before that change (4 jobs) and about 1,500 after it, and five top-level tests ran in the same CPU time and wrote identical coverage data on both builds. No full ``.ci/run`` has been timed since, so CI is expected near 165 CPU minutes, still above the budget of about 150 that would keep a 2-core machine well inside two hours.
 - No bound checker asserts the 16-bit Karatsuba split on its own. ``ul_gf128_mul_chk`` (``a_product``) checks the whole 128-bit product that the split builds.
 - Coverage exclusions are empty, so unreachable code (the ``rcon`` function of ``ul_aes_stage``, which runs only at elaboration, and the ``default`` arms of complete state cases) counts as uncovered.
 - The SFD timestamp carry into the seconds in ``ul_txmac_ts`` is reached by no test.
