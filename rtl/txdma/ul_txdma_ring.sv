@@ -94,47 +94,56 @@ module ul_txdma_ring
       end
     end else begin
       for (int r = 0; r < NUM_CLASSES; r++) begin
-        logic [      RING_IDX_W-1:0] posted;
         logic [      RING_IDX_W-1:0] to_end;
         logic [    PAGE_ENTRIES_W:0] to_page;
         logic [  PAGE_ENTRIES_W-1:0] page_entry;
-        logic [PF_ENTRY_COUNT_W-1:0] posted_limit;
         logic [PF_ENTRY_COUNT_W-1:0] end_limit;
         logic [PF_ENTRY_COUNT_W-1:0] page_limit;
+        logic [PF_ENTRY_COUNT_W-1:0] space_limit;
+        logic                        tail_ahead;
+        logic [      RING_IDX_W-1:0] compare_tail;
+        logic [PF_BLOCK_ENTRIES-1:0] posted_is;
         logic [PF_ENTRY_COUNT_W-1:0] count;
         logic                        whole;
 
-        posted = (ring_tail[r] >= fetch_index[r])
-               ? ring_tail[r] - fetch_index[r]
-               : ring_size[r] - fetch_index[r] + ring_tail[r];
         to_end = ring_size[r] - fetch_index[r];
         page_entry = ring_base[r][ENTRY_ADDR_SHIFT+:PAGE_ENTRIES_W]
                    + fetch_index[r][PAGE_ENTRIES_W-1:0];
         to_page = (PAGE_ENTRIES_W + 1)'(1 << PAGE_ENTRIES_W) - {1'b0, page_entry};
 
-        // Clamp each limit to a block in parallel, then take the smallest.
-        // A chain of wide compares against the running count missed the clock.
-        posted_limit = (posted < RING_IDX_W'(PF_BLOCK_ENTRIES))
-                     ? PF_ENTRY_COUNT_W'(posted) : PF_ENTRY_COUNT_W'(PF_BLOCK_ENTRIES);
+        // Clamp each limit to a block in parallel, then take the smaller
         end_limit = (to_end < RING_IDX_W'(PF_BLOCK_ENTRIES))
                   ? PF_ENTRY_COUNT_W'(to_end) : PF_ENTRY_COUNT_W'(PF_BLOCK_ENTRIES);
         page_limit = (to_page < (PAGE_ENTRIES_W + 1)'(PF_BLOCK_ENTRIES))
                    ? PF_ENTRY_COUNT_W'(to_page) : PF_ENTRY_COUNT_W'(PF_BLOCK_ENTRIES);
+        space_limit = (page_limit < end_limit) ? page_limit : end_limit;
 
-        count = posted_limit;
-        if (end_limit < count) begin
-          count = end_limit;
+        // Match small posted counts
+        // Compare the tail, raised by the ring size when it lies behind, with the fetch index
+        // plus each count below a block. A subtract followed by a compare on the late tail
+        // missed the clock, and the offsets of the fetch index are ready early.
+        tail_ahead = (ring_tail[r] >= fetch_index[r]);
+        compare_tail = tail_ahead ? ring_tail[r] : ring_tail[r] + ring_size[r];
+        for (int k = 0; k < PF_BLOCK_ENTRIES; k++) begin
+          logic [RING_IDX_W-1:0] fetch_offset;
+          fetch_offset = fetch_index[r] + RING_IDX_W'(k);
+          posted_is[k] = (compare_tail == fetch_offset);
         end
-        if (page_limit < count) begin
-          count = page_limit;
+
+        // Pick the count and the whole-block flag for the matching posted count
+        count = space_limit;
+        whole = 1'b1;
+        for (int k = PF_BLOCK_ENTRIES - 1; k >= 0; k--) begin
+          if (posted_is[k]) begin
+            count = (PF_ENTRY_COUNT_W'(k) < space_limit) ? PF_ENTRY_COUNT_W'(k) : space_limit;
+            whole = (PF_ENTRY_COUNT_W'(k) >= space_limit);
+          end
         end
 
         // Fetch a part block only for a ring close to running dry. Each read holds an ID
         // for a whole memory latency whatever its length, and a ring kept full by software
         // would otherwise fetch every posted entry alone.
-        whole = (posted_limit >= end_limit) || (posted_limit >= page_limit);
-
-        cand_work[r] <= ring_enable[r] && (posted != '0) && (fetch_index[r] < ring_size[r])
+        cand_work[r] <= ring_enable[r] && !posted_is[0] && (fetch_index[r] < ring_size[r])
                       && (queue_count[r] != QUEUE_COUNT_W'(RING_QUEUE_DEPTH))
                       && (whole || ring_low[r]);
         cand_entries[r] <= count;
