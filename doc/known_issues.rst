@@ -25,7 +25,6 @@ Limits of the design
 - The scheduler keeps best-effort frames away from a pending launch time with a wire time taken at +1000 ppm, so it can lose up to one start position before a launch-time frame.
 - OutPktsTooLong never counts, because a frame too long for the SecY is refused earlier as DESC_ERROR. A transmit frame released or completed during the counter sweep after the hard reset is not counted.
 
-- Synthesis of ul_txdma alone misses the clock by 17.5 ps (static timing), on the path from the transmit ring tails (``cfg.txr_tail``) through the count of posted entries to the prefetch candidate (``u_ring.cand_entries``). Registering the tails met it with +72.4 ps, but the extra cycle changed the random-length stream of ``throughput`` at seed 7 enough that it missed line rate on the simulator (26,636 cycles where 26,567 are allowed), so that change was taken back.
 - The random-length stream of ``throughput`` is at line rate with no position to spare on the simulator at seeds 7 and 101 to 103, and a small change of timing made seed 7 lose 69 cycles. The cause of that loss is not found, so the stream may miss line rate on other draws.
 
 Layout
@@ -36,6 +35,7 @@ Layout
 - Hold repair still adds thousands of buffers in some units (9,530 in ul_csr at the clock-tree step). The cause was not analysed.
 - The equivalence proofs start from a two-cycle reset with the registers free, and the macros are boxes compared at their pins, so their contents are not covered.
 - ``make pnr`` has been run as one command for ul_txmac only. The other ten units were laid out and proved with the same scripts one unit at a time.
+- The static slack of ul_txdma shifts by tens of picoseconds with changes elsewhere in the unit. A form of the ring prefetch compare that was not kept met the ring paths but left one adder output in ``u_rd`` driving the read addresses of eight staging macros without a buffer (-23.5 ps), and a completion path from ``cfg.txc_base`` at -18.3 ps.
 
 Verification gaps
 -----------------
