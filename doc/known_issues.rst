@@ -9,11 +9,6 @@ Failing tests
 - None on the simulator. ``dv/known_failing.list`` is empty.
 - ``throughput`` (seed 7) missed line rate on the Verilator build before the transmit DMA let inline frames pass gathered frames, and has not been run on Verilator since. It passes on the simulator. It is listed with its reason in ``dv/known_failing_verilator.list``, which only ``make coverage`` reads.
 
-Missed targets
---------------
-
-- Synthesis of ul_txdma alone misses the clock by 17.5 ps (static timing), on the path from the transmit ring tails (``cfg.txr_tail``) through the count of posted entries to the prefetch candidate (``u_ring.cand_entries``). Registering the tails met it with +72.4 ps, but the extra cycle changed the random-length stream of ``throughput`` at seed 7 enough that it missed line rate on the simulator (26,636 cycles where 26,567 are allowed), so that change was taken back.
-
 Limits of the design
 --------------------
 
@@ -37,6 +32,7 @@ Layout
 - ul_csr still takes 3,835 hold buffers, mostly on short input paths and behind the key store RAM, whose clock pin the tree reaches about 250 ps before the registers. Nine units (all but ul_csr and ul_secy_rx) were last laid out under the earlier fixed minimum delay of 120 ps, and their layout rows in the README come from that run.
 - The equivalence proofs start from a two-cycle reset with the registers free, and the macros are boxes compared at their pins, so their contents are not covered.
 - ``make pnr`` has not been run as one command over all eleven units. The units were laid out and proved with the same scripts one or two at a time.
+- The static slack of ul_txdma shifts by tens of picoseconds with changes elsewhere in the unit. A form of the ring prefetch compare that was not kept met the ring paths but left one adder output in ``u_rd`` driving the read addresses of eight staging macros without a buffer (-23.5 ps), and a completion path from ``cfg.txc_base`` at -18.3 ps.
 
 Verification gaps
 -----------------
