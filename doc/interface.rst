@@ -417,7 +417,7 @@ Scheduler registers
    * - 0x0820
      - GCL_STATUS
      - RO/W1C
-     - [0] PENDING (RO), [1] CANCELLED (W1C), [2] ERROR (W1C), [3] RUNNING (RO), set from the first list change on.
+     - [0] PENDING (RO), [1] CANCELLED (W1C), [2] ERROR (W1C), set by a refused commit, [3] RUNNING (RO), set from the first list change on.
    * - 0x0830
      - GCL_OPER_BASE_NS
      - RO
@@ -457,7 +457,7 @@ Scheduler registers
 
 The sign of a CBSn_HI_CREDIT or CBSn_LO_CREDIT write is taken from the value after the byte strobes are applied, so a write of byte 3 alone can be refused. A refused write leaves the register and the shaper unchanged and sets no status bit or interrupt cause. Zero is accepted in both registers.
 
-The OPER registers and the operational entries read back the list in force, as committed, including entries that the cycle time cuts off. They read as zero until the first list change, and operational entries at or above GCL_OPER_LEN read as zero. An operational entry read is answered by the scheduler and takes up to four cycles more than other register reads. A commit with GCL_ADMIN_LEN outside 1 to 128, a cycle time outside 1 to 10^9, a base time with nanoseconds of 10^9 or more, or seconds of 2^33 or more is refused with SLVERR, sets ERROR and IRQ_SYS_CAUSE[2], and changes nothing (a pending change stays pending). After the hard reset the admin list is cleared to zero over 128 cycles, and gate-list accesses wait until that has finished. GCL_ADMIN_GATES resets to zero, so every gate of a Qbv class is closed until GCL_ADMIN_GATES is written or a list runs.
+The OPER registers and the operational entries read back the list in force, as committed, including entries that the cycle time cuts off. They read as zero until the first list change, and operational entries at or above GCL_OPER_LEN read as zero. An operational entry read is answered by the scheduler and takes up to four cycles more than other register reads. A commit with GCL_ADMIN_LEN outside 1 to 128, a cycle time outside 1 to 10^9, a base time with nanoseconds of 10^9 or more, or seconds of 2^33 or more is refused with SLVERR, sets ERROR and IRQ_SYS_CAUSE[2], and changes nothing (a pending change stays pending). A commit of a list that breaks the bounds of "Cycles and entries" is answered with OKAY and refused later, when the list has been checked, with ERROR and IRQ_SYS_CAUSE[2] as well (see "List change"). After the hard reset the admin list is cleared to zero over 128 cycles, and gate-list accesses wait until that has finished. GCL_ADMIN_GATES resets to zero, so every gate of a Qbv class is closed until GCL_ADMIN_GATES is written or a list runs.
 
 SA tables
 ~~~~~~~~~
@@ -1122,27 +1122,7 @@ A frame that starts with /S/ in lane 0 carries its SFD in lane 7 of the same wor
 
 The receive timestamp is computed the same way from the cycle in which the word carrying the SFD was at ``xgmii_rxd`` with ``xgmii_rx_valid`` high. The receive completion record carries it.
 
-Gate times refer to the SFD, as launch times and timestamps do. For a frame that passes the gate check at a start position, every byte that starts at or after the end U of the launch times that the position owns lies inside the window, up to the end of the gap (see "Release rules"). Only the bytes before U can start before the opening, by less than the figures below. The byte time in them is that of +1000 ppm.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Bytes before the opening
-     - 25 Gb/s
-     - 10 Gb/s
-   * - /S/ and the preamble
-     - 2.88288 ns
-     - 8.48848 ns
-   * - The SFD and the data bytes before U
-     - 0.64064 ns
-     - 2.24224 ns
-   * - /S/ and the preamble, forward slew running
-     - 3.38288 ns
-     - 11.48848 ns
-   * - The SFD and the data bytes before U, forward slew running
-     - 1.14064 ns
-     - 3.74224 ns
+The /S/ time of a frame is taken in the same way from the word that carries /S/, with lane 0 or lane 4. Launch times and timestamps refer to the SFD. Gate openings and closes are wire times: every byte of a gated frame, from /S/ to the end of its gap, lies within a window of its class (see "Release rules").
 
 Release-to-SFD latency
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1156,9 +1136,11 @@ The possible SFD times are the start positions: two per valid word (lane 0 and l
 
 At the nominal rate this places every SFD within +/-0.64 ns of its launch time. With a positive rate adjustment the positions are more than 1.28 ns of clock time apart, and the bound becomes a quarter of the increment (0.64064 ns at +1000 ppm). At 10 Gb/s only valid words carry positions, the largest distance between positions is 4.48 ns, and the bound is +/-2.24 ns.
 
+The /S/ time of a position, for a decision that sees time ahead T and byte time b, is T for its lane-0 position. The /S/ of its lane-4 position lies in lane 4 of the previous valid word, so its /S/ time is T_p + 4b_p, with T_p and b_p the time ahead and the byte time of that word. A launch-time frame of a gated class is sent only when the /S/ time of its position is at or after the opening of its window (see "Release rules"). Every launch time that lies at least X after an opening belongs to a position whose /S/ time is at or after that opening, so the launch times of the first position of a window begin no later than X after its opening. X is the increment plus one byte time at 25 Gb/s and three increments plus one byte time at 10 Gb/s, which is 2.88288 ns and 8.48848 ns at +1000 ppm. While a forward slew runs each increment can grow by a nanosecond, and X is 3.88288 ns and 11.48848 ns.
+
 A launch-time frame completes as LATE when its launch time belongs to a position that has already passed when the frame reaches the head of its queue. A frame of another class is released only if its end, gap included and rounded up to the next position, is no later than the /S/ position of the earliest pending launch-time frame.
 
-Launch precision, the launch barrier and the release-to-SFD latency are the same with gates, shapers, rate changes and the clock-change hold in use. The gate rules only decide whether a launch-time frame is sent at its position or completes as GATE, and never move it to another position. The end of a frame that the launch barrier compares is the end bound E of "Gate list", so while a forward slew runs the barrier allows for the slew allowance K as well. The positions of every cycle are taken from the time ahead and increment of that cycle, and time now replays time ahead exactly, so a rate change keeps every launch within the bound of "Launch rounding" from the first cycle in which it reaches time ahead.
+Launch precision, the launch barrier and the release-to-SFD latency are the same with gates, shapers, rate changes and the clock-change hold in use. The gate rules only decide whether a launch-time frame is sent at its position or completes as GATE, and never move it to another position, also when a later position would pass them. The end of a frame that the launch barrier compares is the end bound E of "Gate list", so while a forward slew runs the barrier allows for the slew allowance K as well. The positions of every cycle are taken from the time ahead and increment of that cycle, and time now replays time ahead exactly, so a rate change keeps every launch within the bound of "Launch rounding" from the first cycle in which it reaches time ahead.
 
 Wire length
 ~~~~~~~~~~~
@@ -1175,9 +1157,11 @@ In the rules below, w is the cycle in which a register write completes its last 
 Cycles and entries
 ^^^^^^^^^^^^^^^^^^
 
-The operational list repeats with its cycle time C (1 ns to 10^9 ns). Its cycle boundaries are T0 + kC for every integer k, where T0 is the time at which the list became operational, so the list is also defined before T0 (this matters only after a backward clock step). Within a cycle, entry n starts at the sum of the intervals of entries 0 to n - 1 and lasts its own interval. An entry that starts at or after C is not executed. An entry that would end after C is cut at C. When the intervals add up to less than C, the last entry holds its gates until the cycle ends. The executed entries therefore cover the cycle without a gap. An entry with an interval of 0 is executed with zero length, and a gate that it closes counts as closed at that instant.
+The operational list repeats with its cycle time C (1 ns to 10^9 ns). Its cycle boundaries are T0 + kC for every integer k, where T0 is the time at which the list became operational, so the list is also defined before T0 (this matters only after a backward clock step). Within a cycle, entry n starts at the sum of the intervals of entries 0 to n - 1 and lasts its own interval. An entry that starts at or after C is not executed. An entry that would end after C is cut at C. When the intervals add up to less than C, the last entry holds its gates until the cycle ends. The executed entries therefore cover the cycle without a gap.
 
-A window of class c is a run of executed entries in which its gate is open, from the start of the first to the end of the last, written [opening, close) in whole nanoseconds. Consecutive open entries merge into one window, also across a cycle start and across a list change, and the window that reaches the end of a cycle continues into entry 0 of the next cycle. An entry that closes the class ends the window, also when its interval is 0. A window that opens again after such a zero-length entry opens at the same instant, so the two windows touch but are not merged. The longest open window of each class in a list is computed with the same rule when the list is committed, in nanoseconds. A class whose gate is open in every executed entry has no longest window and is always open.
+The engine follows a list at its fixed delay (see "Gate timing at the scheduler") only when every executed entry lasts at least GCL_MIN_ENTRY_NS = 8 ns and the cycle time is at least GCL_MIN_CYCLE_NS = 22 ns. An executed entry lasts its interval, except the last executed entry, which lasts from its start to C. An entry with an interval of 0 that starts before C is therefore always too short, while entries that start at or after C can have any interval. A commit of a list that breaks either bound is refused (see "List change"). The two figures follow from the engine's pace and the largest advance of the lead time, 3.56256 ns a cycle at +1000 ppm with a forward slew. The engine takes one entry every two cycles, in which the whole-nanosecond lead time moves by at most 8 ns, and it takes a cycle start at most once in six cycles, in which the lead time moves by at most 22 ns.
+
+A window of class c is a run of executed entries in which its gate is open, from the start of the first to the end of the last, written [opening, close) in whole nanoseconds. Consecutive open entries merge into one window, also across a cycle start and across a list change, and the window that reaches the end of a cycle continues into entry 0 of the next cycle. An entry that closes the class ends the window. The longest open window of each class in a list is computed with the same rule when the list is committed, in nanoseconds. A class whose gate is open in every executed entry has no longest window and is always open.
 
 Gates while no list runs
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1190,6 +1174,8 @@ List change
 A write of 1 to GCL_COMMIT takes the admin values (base time, cycle time, extension and length) and the admin list as they are at that moment. The reference time R is the nanoseconds of time ahead in cycle w + 2, plus 4,096 ns. The change time T is the first cycle boundary of the new list at or after the later of the admin base time and R. This is the admin base time itself when it is at or after R, and otherwise the admin base time plus the smallest whole number of admin cycle times that reaches R. At T the new list becomes the operational list and its entry 0 starts. The engine swaps the lists when the lead time reaches T, and from then on the OPER registers, the operational entries and GCL_STATUS.RUNNING show the new list. GCL_STATUS.PENDING is set from the commit until time ahead reaches T.
 
 The block first copies the admin list into the pending list and computes its gate timing, which takes at most 270 cycles. When the admin base time is before R, a sequential unit then finds T by restoring division of R minus the base time by the cycle time. The list in force keeps controlling the gates during both steps. T becomes known at most 420 cycles after cycle w + 2, so well before it is reached.
+
+While it computes the gate timing the block checks the list against the bounds of "Cycles and entries". A list that breaks them is refused. The change is dropped, GCL_STATUS.PENDING clears, GCL_STATUS.ERROR and IRQ_SYS_CAUSE[2] are set at most 275 cycles after cycle w, and the list in force keeps running. The write response of the commit is OKAY, because the refusal comes later. A refused commit has still replaced a change that was pending and not locked, as every commit does, so no change is pending after the refusal. A commit that waits for a locked change is checked after the swap, and the list made operational by the swap keeps running if it is refused. An admin write while a commit is being checked cancels it as it cancels any change that is not locked, and sets CANCELLED but not ERROR.
 
 The cycle of the old list in which the change falls ends at T. The block makes the comparison T <= S + C + X, where S is the start of a cycle and C and X are the old list's cycle time and cycle-time extension (the GCL_ADMIN_EXT_NS value committed with the old list). It makes it first for the cycle in progress at the lead time when T becomes known and then at the start of every later cycle. The first cycle for which it holds ends at T instead of S + C. When T is before S + C the cycle is cut at T. When T is after S + C the last executed entry holds its gates until T, so the cycle is extended. The outcome does not depend on the exact moment T becomes known when C + X is below 2.9 us, or when no cycle that starts within 420 cycles after the commit satisfies the comparison.
 
@@ -1227,23 +1213,21 @@ The gate-list engine gives the release logic, for each class c, an open flag and
 
 When the flag of class c is set in a cycle, the gate of class c is open at every whole nanosecond x with open_ns[c] <= x < close_ns[c]. This holds under the list in force and under any list change that falls in that span. A commit, cancel or GCL_ADMIN_GATES write that the engine sees after that cycle can change the gates only from 4,096 ns after its own time ahead, which is longer than any frame lasts, so the promise always holds for x below the earlier of the close time and that point. The outputs show such a request at most GCL_DELAY + 1 cycles after the engine sees it.
 
-LEAD_NS covers the ten cycles from the lead time sample to the time sample T of the decision that uses the report (GCL_DELAY and three more), four more cycles by which the engine can take a cycle start late (see the exceptions below), and the distance from T to the far edge of the launch times that a position owns (at most 7.85 ns, at 10 Gb/s). That is 14 x 2.56256 ns + 7.84784 ns at +1000 ppm, rounded up to whole nanoseconds. "Release rules" shows that the reported window is then the one in which the judged frame starts.
+LEAD_NS covers the ten cycles from the lead time sample to the time sample T of the decision that uses the report (GCL_DELAY and three more), and four more cycles by which the engine can take a cycle start late (see the exceptions below). That is 14 x 2.56256 ns at +1000 ppm. A further 7.84784 ns is kept as a margin for a forward slew, and the sum is rounded up to whole nanoseconds. "Release rules" shows that the reported window is then the one in which the judged frame starts.
 
 The close is the end of the current entry plus the time that the gate stays open in the following entries, wrapping into the next cycle. A known change at T counts as a close at T plus the time from the start of the new list's cycle to its first entry that closes the class. A class that the new list's entry 0 closes therefore closes at T, and a class that the new list never closes stays open. While T is not yet known, and in the cycle after a commit, the close is at most R.
 
-The opening is the start of the first entry of the run of executed entries in which the gate of the class is open. The engine follows the entries in the order it executes them, so a run continues across a cycle start and across a list change at T, also when the old list's last cycle was cut or extended. An entry with an interval of 0 that closes the class ends the run. In three cases the engine reports a later opening than the list gives, which is safe because it only shortens the window:
+The opening is the start of the first entry of the run of executed entries in which the gate of the class is open. The engine follows the entries in the order it executes them, so a run continues across a cycle start and across a list change at T, also when the old list's last cycle was cut or extended. In three cases the engine reports a later opening than the list gives, which is safe because it only shortens the window:
 
 - The first list after a time in which no list ran opens its windows no earlier than its change time T.
 - After a re-derivation (see "Clock steps") every window opens no earlier than the cycle boundary at which the engine restarts.
 - While no list runs, a window opens as given in "Gates while no list runs".
 
-The engine advances by at most one entry every two cycles. As long as every executed entry lasts at least 6 ns and every cycle (including a cut or extended last cycle) at least 16 ns, the flag, opening and close of cycle t are those of the entry in force at the lead time of cycle t - GCL_DELAY, exactly. The two figures follow from the largest increment (+1000 ppm), at which the whole-nanosecond lead time moves by at most 6 ns in two cycles and 16 ns in six. The bound checker asserts that the engine takes every entry end and cycle start in the first cycle that the lead time reaches it unless one of the exceptions below applies. The exceptions to the fixed delay are the following:
+For every list that a commit accepts (see "Cycles and entries"), the flag, opening and close of cycle t are those of the entry in force at the lead time of cycle t - GCL_DELAY, exactly. The bound checker asserts that the engine takes every entry end and cycle start in the first cycle that the lead time reaches it unless one of the exceptions below applies. The exceptions to the fixed delay are the following:
 
-- A shorter entry or cycle makes the engine fall behind. It then reports an earlier entry, whose close is earlier or equal, so the promise still holds but a gate can read closed for some cycles after it has opened. When the engine finds at a cycle start that the whole new cycle has already passed, it re-derives its position as after a step (see below), without setting ``settling``. A list whose cycle is shorter than about 2 cycles per entry plus 6 cycles can never be followed, and its gates read closed most of the time.
+- A list change that cuts the old list's last cycle at T can leave a part before T that is shorter than GCL_MIN_CYCLE_NS, and a last entry shorter than GCL_MIN_ENTRY_NS. The commit cannot check this, because T depends on the time of the commit. The engine then takes T up to five cycles late, because it takes a cycle start no earlier than five cycles after the previous one and two cycles after an entry start. Until then it reports the old list's entry, whose close already counts the change, so the promise holds. Because every entry of the new list lasts at least 8 ns and takes the engine two cycles, it catches up within the following entries. Five cycles are at most 12.82 ns of lead time without a slew, which is less than the margin of "Release rules", so the late change alters no decision unless a forward slew runs. An extended last cycle is longer than the bounds and needs nothing.
 - After a cancel or replace of a change whose time was known, which the engine sees in cycle w + 2, every gate reads closed in the reports of cycles w + 3 to w + 7.
 - A cycle start that falls within four cycles after such a cancel or replace, after the change time becomes known, or after a re-derivation, is made up to four cycles late. LEAD_NS includes these four cycles, so a late cycle start changes no decision unless a slew runs.
-
-Lists with entries shorter than 6 ns are a known limit. Because the engine lags behind such entries, a window that follows them is reported late and shorter than it is, so a frame that is not too long for its class can wait for many list cycles, and a launch-time frame near the start of such a window can complete as GATE. Keep every executed entry at least 6 ns long, or merge runs of entries in which the class's gate does not change.
 
 The longest window given to the release logic is that of the operational list while no change is pending, and all ones while no list runs or for a class that is always open. While a change is pending it is, for each class, the larger of the longest windows of the operational and the pending list, and all ones if either list keeps the class always open. From the cycle after a commit reaches the engine until the pending list's gate timing is computed, and while a commit waits for a locked change, it is all ones. No frame that fits the new list is therefore refused before the change. The value takes the new list's alone one cycle after the swap.
 
@@ -1252,7 +1236,7 @@ Clock steps
 
 A step or a set of the clock moves time ahead in one cycle, forward or backward. While a list runs or a change time is known, every gate reads closed from that cycle, and ``settling`` is set from the next cycle on. The engine first makes a pending change that the old lead time had reached or the new lead time has reached. It aborts any change search in progress, so the division unit is free, and finds the cycle boundary at or before the new lead time plus 256 ns from the operational list by restoring division (69 cycles). It waits for the lead time to reach that boundary if it lies ahead, restarts at entry 0 of that cycle, and catches up with the lead time one entry every two cycles. ``settling`` stays set until the engine has caught up, or for at most 264 cycles of catch-up, and then 5 cycles more while the close pipeline empties.
 
-With every executed entry at least 6 ns long, ``settling`` falls at most 384 cycles after the step reaches time ahead, at every increment within +/-1000 ppm (the bound checker asserts it). This is 72 cycles to the end of the division, at most 32 cycles of waiting for the boundary at -1000 ppm, 264 cycles of catch-up for 128 entries, and the flush. With shorter entries the catch-up can be cut off, and the outputs are then late as described above but the promise holds.
+For every list that a commit accepts, ``settling`` falls at most 384 cycles after the step reaches time ahead, at every increment within +/-1000 ppm (the bound checker asserts it). This is 72 cycles to the end of the division, at most 32 cycles of waiting for the boundary at -1000 ppm, 264 cycles of catch-up for 128 entries, and the flush.
 
 A change whose time is not yet known takes a new reference time R (time ahead after the step plus 4,096 ns). A change whose time is known keeps it, and the comparison for the cycle that it ends is made again from the restart. The lock of a known change is compared again with the new time ahead, so a backward step can unlock it. This is safe because the scheduler lets the wire run empty before a step. Slews and rate changes keep time ahead monotonic and need no re-derivation. When no list runs and no change time is known, a step closes the gates only in the cycle it reaches time ahead and the cycle after.
 
@@ -1275,8 +1259,8 @@ A decision is taken in cycle r - 1, and its command and release token appear in 
      - The engine delay, 7 cycles: the gate-list engine reports in cycle t the entry in force at the lead time of cycle t - D (see "Gate list").
    * - G
      - The report of the engine in cycle r - 10, which belongs to the lead time of cycle r - 17 (the nanoseconds of time ahead in cycle r - 17 plus 44). The gate of class c is open in G when the engine reports it open, with the window [O, C) of "Gate timing at the scheduler" (whole ns, C possibly no close).
-   * - U
-     - The upper end of the half-open interval of launch times that a start position owns (see "Launch rounding"). It is T + 5b for the lane-4 position of the slot and the boundary with the lane-4 position of the next valid word for its lane-0 position.
+   * - B
+     - The /S/ time of the start position (see "Launch rounding"), in 2^-32 ns. It is T for the lane-0 position of the slot, and T_p + 4b_p for its lane-4 position, whose /S/ lies in the previous valid word.
    * - P
      - The frame's wire length in 4-byte positions, ceil(W / 4), where W is the wire length of "Wire length" (gap included).
    * - S
@@ -1302,20 +1286,17 @@ A decision is taken in cycle r - 1, and its command and release token appear in 
      - 13,757,639,245 (3.20320 ns)
      - 5,503,055,698 (1.28128 ns)
 
-A frame of a class with CTRL.QBV set passes the gate check at a start position when its gate is open in G, the opening lies before the end of the launch times that the position owns (O x 2^32 < U), and E is no later than the close (E <= C x 2^32). A start position therefore counts as at or after the opening when the opening lies in or before its interval. The same end bound E is used for a lane-0 and a lane-4 start, so the close side is conservative by four byte times for a lane-4 start. A class without CTRL.QBV ignores the gates.
+A frame of a class with CTRL.QBV set passes the gate check at a start position when its gate is open in G, the /S/ time of the position is at or after the opening (O x 2^32 <= B), and E is no later than the close (E <= C x 2^32). Every byte of a frame that passes, from /S/ to the end of its gap, then lies in the window. The same end bound E is used for a lane-0 and a lane-4 start, so the close side is conservative by T - B for a lane-4 start, which is the increment less four byte times at 25 Gb/s and at most 4.48448 ns at 10 Gb/s. S takes every position at 1.28128 ns (25 Gb/s) or 3.20320 ns (10 Gb/s, plus 1.28128 ns once), the position time at +1000 ppm rounded up, so E can also lie after the end of the gap by 0.1 % of the span at the nominal rate and 0.2 % at -1000 ppm, by the rounding of the wire length up to whole positions, and at 10 Gb/s by BASE. A class without CTRL.QBV ignores the gates.
 
-Without a slew, and while the engine keeps its fixed delay, the lead time that G belongs to lies after T + 17.37 ns and no later than T + 18.43 ns, at both rates and at every increment from -1000 to +1000 ppm. This is after U - 1 ns, also when the engine takes a cycle start up to four cycles late, and before the end of every frame (S is at least 26.9 ns). G therefore shows the window in which the frame starts whenever it starts in one, and the check is exact: a frame passes at a start position exactly when a window [O, C) of its class has O x 2^32 < U and E <= C x 2^32. A launch-time frame whose launch time lies in a window of its class, and whose end bound E is no later than that window's close, therefore passes at its launch position, also when the launch time equals the opening. A frame without a launch time can take the first start position that counts as at or after the opening.
+Without a slew, and while the engine keeps its fixed delay, the lead time that G belongs to lies after T + 17.37 ns and no later than T + 18.43 ns, at both rates and at every increment from -1000 to +1000 ppm. This is after B, which is never later than T, and before the end of every frame (S is at least 26.9 ns). G therefore shows the window in which the frame starts whenever the span from B to E lies in one, and the check is exact: a frame passes at a start position exactly when a window [O, C) of its class has O x 2^32 <= B and E <= C x 2^32. The 17.37 ns also cover the exceptions to the fixed delay of "Gate timing at the scheduler" when no slew runs, which are at most four cycles (10.25 ns) for a late cycle start and five cycles (12.82 ns) for a change after a cut cycle.
 
-Two margins remain:
+A launch-time frame is judged at its launch position only. It passes there when the /S/ time of that position is at or after the opening, which holds for every launch time at least X after the opening (see "Launch rounding"). Otherwise it completes as GATE, also when its launch time equals the opening. A frame without a launch time takes the first start position whose /S/ time is at or after the opening, when its end bound fits there. The lane-4 and the lane-0 position of a slot share E, and E grows from slot to slot, so a frame that does not fit at that position fits at no later position of the same window.
 
-- The rounding to a start position. The SFD can precede the opening by less than half the distance to the next start position. This is at most a quarter of the increment at 25 Gb/s (0.64064 ns at +1000 ppm) and at most 2.24224 ns at 10 Gb/s (+1000 ppm, between words three cycles apart). While a forward slew runs the distance between words can grow by one nanosecond a cycle, and the figures become 1.14064 ns and 3.74224 ns. "Byte time and SFD time" lists the bytes that can start before the opening.
-- The increment bound on the span. S takes every position at 1.28128 ns (25 Gb/s) or 3.20320 ns (10 Gb/s, plus 1.28128 ns once), the position time at +1000 ppm rounded up, so E can lie after the end of the gap by 0.1 % of the span at the nominal rate and 0.2 % at -1000 ppm, by the rounding of the wire length up to whole positions, and at 10 Gb/s by BASE.
-
-While a forward slew runs, the lead time falls behind by the nanoseconds that the slew adds in cycles r - 16 to r - 7, up to 10 ns. At 25 Gb/s this changes no outcome while the engine keeps its fixed delay. At 10 Gb/s a launch-time frame whose launch time lies at least 2 ns after the opening of its window is judged as without a slew. After a cycle start that the engine takes late, the distance is 11 ns at 25 Gb/s and 17 ns at 10 Gb/s. Closer to the opening, G can still show the window before or a closed gate, and the frame then completes as GATE. A frame without a launch time can start some positions after the first one at or after the opening.
+While a forward slew runs, the lead time falls behind by the nanoseconds that the slew adds in cycles r - 16 to r - 7, up to 10 ns. It still lies after T + 7.37 ns, so the check stays exact. When the engine also takes a cycle start or a change late, the lead time of G can lie up to 10.44 ns before T. A start position whose /S/ time lies less than 10.44 ns after the opening can then fail the check, so a launch-time frame there completes as GATE and a frame without a launch time can start some positions later.
 
 While a backward slew runs, the lead time can lie up to 10 ns later, no later than T + 28.43 ns. Only a frame of at most 22 positions at 25 Gb/s (88 wire bytes) is shorter than that, and such a frame whose end bound lies less than 1.6 ns before the close of its window can complete as GATE or wait.
 
-A frame is too long for its class when floor(S / 2^32) + M is greater than the class's longest open window in the operational list, which the engine reports in whole ns. The margin M is 1 ns at both rates, for the rounding of S down to whole ns. No margin is needed at the opening, because the time T of the first start position that counts as at or after an opening lies before the opening when no slew runs (by at least 0.15 ns at 10 Gb/s and 0.31 ns at 25 Gb/s). Every frame that is not too long therefore fits the longest window at its first start position when no other class holds the wire and no slew runs. A window of floor(S / 2^32) + 1 ns passes the frame, and a longest window 1 ns shorter makes it too long. The slew allowance K is not part of this test. While a forward slew runs, a frame that is not too long can wait until K has become small enough, at the latest until the slew ends. A class that is always open, or any class while no list runs, has no longest window and no frame of it is too long. When the engine falls behind its delay D, because the list has entries shorter than it can follow (see "Gate list"), a frame that is not too long can wait for more than one cycle of the list. When such short entries lie before the opening of the class's longest window in every cycle, the engine reports that window late by the same amount each time, and a frame that fits only near its start can wait indefinitely.
+A frame is too long for its class when floor(S / 2^32) + M is greater than the class's longest open window in the operational list, which the engine reports in whole ns. The margin M is 4 ns at 25 Gb/s and 9 ns at 10 Gb/s. It covers the rounding of S down to whole ns and the distance from the opening to T of the first start position whose /S/ time is at or after the opening. Because the position before that one starts before the opening, the distance is less than the largest spacing of two valid words, one increment at 25 Gb/s (2.56256 ns at +1000 ppm) and three increments at 10 Gb/s (7.68768 ns). Every frame that is not too long therefore fits its class's longest window at its first start position when no other class holds the wire and no slew runs. A frame with floor(S / 2^32) + M equal to the longest window is not too long, and one with floor(S / 2^32) + M one nanosecond above it is too long. The slew allowance K is not part of this test. While a forward slew runs, a frame that is not too long can wait until K has become small enough, at the latest until the slew ends. A class that is always open, or any class while no list runs, has no longest window and no frame of it is too long. Because every accepted list is followed at the fixed delay, a frame that is not too long waits for its gate at most until the next occurrence of its class's longest window on a free wire without a slew.
 
 Each class queue shows one frame at a time. When the decision on a frame of a class is taken in cycle d and the buffer already holds the next frame of that class, the next frame is shown in cycle d + 4 and first judged in cycle d + 8.
 
@@ -1355,7 +1336,7 @@ The outcome of a frame at the head of a class with CTRL.QBV set is decided in th
    * - Frame without a launch time otherwise
      - Released under the other rules (wire free, launch barrier, shaper) at the lane-4 position when that is free and passes the check, else at the lane-0 position.
 
-The proof in ``dv/formal/gate`` shows by k-induction at depth 14 that the check passes a frame exactly under the rule above, and that no closed nanosecond overlaps the span from U to E of a frame that passes, for every engine report that keeps the promise of "Gate timing at the scheduler". The bound checker of the scheduler asserts the same of every release.
+The proof in ``dv/formal/gate`` shows by k-induction at depth 14 that the check passes a frame exactly under the rule above, and that no closed nanosecond overlaps the span from B to E of a frame that passes, for every engine report that keeps the promise of "Gate timing at the scheduler". The bound checker of the scheduler asserts the same of every release.
 
 When a list change is pending, the engine reports the change time as a close for every class that the new list's first entry closes. A frame of the old list that would end across the change therefore completes as GATE if it has a launch time, and waits for the new list if it has none. Launch-time frames due after the change are judged against the new list.
 
@@ -1538,6 +1519,10 @@ Requests that meet
      - The pending change is cancelled (GCL_STATUS.CANCELLED, IRQ_SYS_CAUSE[1]) and the list in force keeps running.
    * - Gate-list commit while a change is pending and not locked
      - The new commit replaces the pending one, with its own reference time.
+   * - Gate-list commit of a list that breaks the bounds of "Cycles and entries"
+     - Answered with OKAY, then refused within 275 cycles (GCL_STATUS.ERROR, IRQ_SYS_CAUSE[2]). The list in force keeps running, and a change that the commit replaced stays replaced, so no change is pending.
+   * - Admin gate-list write while a commit is being checked
+     - The commit is cancelled (GCL_STATUS.CANCELLED, IRQ_SYS_CAUSE[1]) and ERROR is not set.
    * - Admin write or commit while the change is locked (time ahead at or after T - X - 4,096 ns)
      - The change takes place. A write cancels nothing, except a commit that waits. A commit waits for the swap, takes R from the later of its own time ahead and T, and then becomes a new pending change.
    * - GCL_ADMIN_GATES write that closes an open gate while no list runs
@@ -1718,7 +1703,7 @@ Proofs
      - ``dv/formal/secy_rx/pn.sby``
      - 20 (k-induction)
      - ``ul_secy_rx_pn_chk``, at every commit
-   * - The gate check passes a frame exactly under the rule of "Release rules", and no closed nanosecond lies in the span from U to E of a frame that passes, for every engine report that keeps its promise. The proof takes class 0, which stands for every class because the check is one loop body over the classes
+   * - The gate check passes a frame exactly under the rule of "Release rules", and no closed nanosecond lies in the span from B to E of a frame that passes, for every engine report that keeps its promise. The proof takes class 0, which stands for every class because the check is one loop body over the classes
      - ``dv/formal/gate/gate.sby``
      - 14 (k-induction)
-     - ``ul_txsched_chk``, on every Qbv release: ``a_gate_release`` (the span in the window), ``a_gate_opening`` (the opening against the SFD allowance) and ``a_gate_lead`` (the report's lead time 17 to 29 ns after the slot)
+     - ``ul_txsched_chk``, on every Qbv release: ``a_gate_release`` (the span in the window), ``a_gate_opening`` (the opening no later than B) and ``a_gate_lead`` (the report's lead time 17 to 29 ns after the slot)
