@@ -1175,7 +1175,7 @@ A write of 1 to GCL_COMMIT takes the admin values (base time, cycle time, extens
 
 The block first copies the admin list into the pending list and computes its gate timing, which takes at most 270 cycles. When the admin base time is before R, a sequential unit then finds T by restoring division of R minus the base time by the cycle time. The list in force keeps controlling the gates during both steps. T becomes known at most 420 cycles after cycle w + 2, so well before it is reached.
 
-While it computes the gate timing the block checks the list against the bounds of "Cycles and entries". A list that breaks them is refused. The change is dropped, GCL_STATUS.PENDING clears, GCL_STATUS.ERROR and IRQ_SYS_CAUSE[2] are set at most 275 cycles after cycle w, and the list in force keeps running. The write response of the commit is OKAY, because the refusal comes later. A refused commit has still replaced a change that was pending and not locked, as every commit does, so no change is pending after the refusal. A commit that waits for a locked change is checked after the swap, and the list made operational by the swap keeps running if it is refused. An admin write while a commit is being checked cancels it as it cancels any change that is not locked, and sets CANCELLED but not ERROR.
+While it computes the gate timing the block checks the list against the bounds of "Cycles and entries". A list that breaks them is refused. The change is dropped, GCL_STATUS.PENDING clears, GCL_STATUS.ERROR and IRQ_SYS_CAUSE[2] are set at most 275 cycles after cycle w, and the list in force keeps running. The write response of the commit is OKAY, because the refusal comes later. A refused commit has still replaced a change that was pending and not locked, as every commit does, so no change is pending after the refusal. A commit that waits for a locked change is checked after the swap, so its refusal comes up to 275 cycles after the swap, and the list made operational by the swap keeps running. An admin write while a commit is being checked cancels it as it cancels any change that is not locked, and sets CANCELLED but not ERROR.
 
 The cycle of the old list in which the change falls ends at T. The block makes the comparison T <= S + C + X, where S is the start of a cycle and C and X are the old list's cycle time and cycle-time extension (the GCL_ADMIN_EXT_NS value committed with the old list). It makes it first for the cycle in progress at the lead time when T becomes known and then at the start of every later cycle. The first cycle for which it holds ends at T instead of S + C. When T is before S + C the cycle is cut at T. When T is after S + C the last executed entry holds its gates until T, so the cycle is extended. The outcome does not depend on the exact moment T becomes known when C + X is below 2.9 us, or when no cycle that starts within 420 cycles after the commit satisfies the comparison.
 
