@@ -1159,7 +1159,7 @@ Cycles and entries
 
 The operational list repeats with its cycle time C (1 ns to 10^9 ns). Its cycle boundaries are T0 + kC for every integer k, where T0 is the time at which the list became operational, so the list is also defined before T0 (this matters only after a backward clock step). Within a cycle, entry n starts at the sum of the intervals of entries 0 to n - 1 and lasts its own interval. An entry that starts at or after C is not executed. An entry that would end after C is cut at C. When the intervals add up to less than C, the last entry holds its gates until the cycle ends. The executed entries therefore cover the cycle without a gap.
 
-The engine follows a list at its fixed delay (see "Gate timing at the scheduler") only when every executed entry lasts at least GCL_MIN_ENTRY_NS = 8 ns and the cycle time is at least GCL_MIN_CYCLE_NS = 22 ns. An executed entry lasts its interval, except the last executed entry, which lasts from its start to C. An entry with an interval of 0 that starts before C is therefore too short unless it is the last entry of the list, and entries that start at or after C can have any interval. A commit of a list that breaks either bound is refused (see "List change"). The two figures follow from the engine's pace and the largest advance of the lead time, 3.56256 ns a cycle at +1000 ppm with a forward slew. The engine takes one entry every two cycles, in which the whole-nanosecond lead time moves by at most 8 ns, and it takes a cycle start at most once in six cycles, in which the lead time moves by at most 22 ns.
+The engine follows a list at its fixed delay (see "Gate timing at the scheduler") only when every executed entry lasts at least GCL_MIN_ENTRY_NS = 8 ns and the cycle time is at least GCL_MIN_CYCLE_NS = 22 ns. An executed entry lasts its interval, except the last executed entry, which lasts from its start to C. An entry with an interval of 0 that starts before C is therefore too short unless it is the last entry of the list, and entries that start at or after C can have any interval. A commit of a list that breaks either bound is refused (see "List change"). The two figures follow from the engine's pace and the largest advance of the lead time, 3.56256 ns a cycle at +1000 ppm with a forward slew. The engine takes one entry every two cycles, in which the whole-nanosecond lead time moves by at most 8 ns. It takes a cycle start no earlier than five cycles after the previous one, in which the lead time moves by at most 18 ns, and GCL_MIN_CYCLE_NS keeps one cycle more as a margin.
 
 A window of class c is a run of executed entries in which its gate is open, from the start of the first to the end of the last, written [opening, close) in whole nanoseconds. Consecutive open entries merge into one window, also across a cycle start and across a list change, and the window that reaches the end of a cycle continues into entry 0 of the next cycle. An entry that closes the class ends the window. The longest open window of each class in a list is computed with the same rule when the list is committed, in nanoseconds. A class whose gate is open in every executed entry has no longest window and is always open.
 
