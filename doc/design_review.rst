@@ -186,7 +186,7 @@ The gate-list engine, the release rules with gates and shapers, the clock-change
    * - T5
      - 99 entries of 1 ns ahead of a 1,000 ns window make the engine report the opening about 400 ns late, so a frame that is not too long never fits and its class waits for ever.
      - Serious
-     - Not fixed. Entries shorter than 6 ns and cycles shorter than 16 ns are a stated limit, listed in the known issues. The gates stay safe, only late.
+     - Not fixed. Entries shorter than 6 ns and cycles shorter than 16 ns are a stated limit, listed in the known issues. The gates stay safe, only late. Superseded by the fifth review, where such lists are refused at commit.
      - Unit test ``txsched_gcl_random`` checks that the engine stays safe with short entries. The wait itself has no test.
    * - T6
      - Launch-time frames due after a pending change, on a class that only the new list opens, complete as TOO_LONG against the old list's windows.
@@ -281,7 +281,7 @@ The gate check against absolute window times, the gate lead, the exact error ret
    * - U1
      - A launch time equal to the opening passes the check at 25 Gb/s and +1000 ppm with T 2.7 ns before the opening, so /S/ and the preamble leave 2.7 ns before it and the SFD and the first data byte also lead it. The draft said only that the first byte could lead, and nothing of /S/ and the preamble.
      - Serious
-     - Gate times refer to the SFD, as launch times and timestamps do. "Byte time and SFD time" gives every byte that can start before the opening with its largest lead, the proof checks the span from U to E, and the bound checker asserts the allowance of every release. The departure from the literal invariant is in the known-issues list.
+     - Gate times refer to the SFD, as launch times and timestamps do. "Byte time and SFD time" gives every byte that can start before the opening with its largest lead, the proof checks the span from U to E, and the bound checker asserts the allowance of every release. The departure from the literal invariant is in the known-issues list. Superseded by the fifth review, where gate times are wire times and the opening is checked against /S/.
      - Top tests ``gate_launch_at_open`` (six lines, both rates, -1000, 0 and +1000 ppm), whose wire monitor measures the lead of /S/ and the SFD; bound assertion ``a_gate_opening``; the proof in ``dv/formal/gate``.
    * - U2
      - With no list running and an admin gate open, a clock step moved the opening to the lead time of the step cycle, so launch-time frames due in the first 13 to 33 ns after the step completed as GATE although the gate never closed.
@@ -291,12 +291,12 @@ The gate check against absolute window times, the gate lead, the exact error ret
    * - U3
      - In ``step_pending_launch_10g`` the retirement rule and the clock-change rule gave different cycles for the LATE completions, the fall of ``settling`` was only bounded, and the completion-queue depth was given nowhere.
      - Serious
-     - One list of every condition that blocks a decision, with exact cycles and the 16-entry completion queue. Outcomes of Qbv classes in the first 393 cycles after a step while a list runs are not exact, and no test depends on them.
+     - One list of every condition that blocks a decision, with exact cycles and the 16-entry completion queue. Outcomes of Qbv classes in the first 393 cycles after a step while a list runs are not exact, and no test depends on them. The fifth review (V1) raises the 393 cycles.
      - Top tests ``step_pending_launch`` and ``step_pending_launch_10g``.
    * - U4
      - A zero-length entry that closes a class did not split its window under the whole-nanosecond definition, while the engine split it, so window_max said 600 ns where the engine reported 300 ns windows, and a 10 Gb/s frame of 501 ns was neither refused nor sent.
      - Serious
-     - A window is a run of executed open entries, and an entry that closes the class ends it also with an interval of 0. window_max uses the same rule.
+     - A window is a run of executed open entries, and an entry that closes the class ends it also with an interval of 0. window_max uses the same rule. Since the fifth review a commit refuses a zero-length entry that starts before the cycle end, unless it is the last entry of the list.
      - Unit tests ``txsched_gcl_basic`` and ``txsched_gcl_random`` with zero-length entries; top tests ``qbv_random_*``, whose random lists can hold them.
    * - U5
      - A cycle start taken up to four cycles late after a change time becomes known made a launch at the opening complete as GATE or OK depending on an unspecified cycle, and the closed reports after a cancel had no anchor cycle.
@@ -311,10 +311,60 @@ The gate check against absolute window times, the gate lead, the exact error ret
    * - U7
      - Neither the proof nor the bound assertion checks the relation between the lead time and the judged slot, so a wrong lead would show only as GATE outcomes.
      - Minor
-     - The bound checker asserts that every Qbv release was judged on a report whose lead time lies 17 to 29 ns after its slot (``a_gate_lead``), and checks the opening against the SFD allowance (``a_gate_opening``).
+     - The bound checker asserts that every Qbv release was judged on a report whose lead time lies 17 to 29 ns after its slot (``a_gate_lead``), and checks the opening against the SFD allowance (``a_gate_opening``). Since the fifth review ``a_gate_opening`` checks the opening against the /S/ time.
      - Bound assertion ``a_gate_lead`` under every test.
    * - U8
      - Entries shorter than the engine can follow delay every cycle's window by the same amount, so a frame that is not too long can wait indefinitely.
      - Minor
-     - Stated in the specification and the known-issues list.
+     - Stated in the specification and the known-issues list. Superseded by the fifth review, where such lists are refused at commit.
      - None (a limit of the design).
+
+Fifth review
+------------
+
+The gate opening against the /S/ time, the too-long margin, the shortest entry and cycle that a commit accepts and the refusal of other lists were reviewed from their specification draft before the RTL changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1
+     - 128 entries of 8 ns, which the new bounds accept, and a forward step that leaves the lead time 767 ns after a cycle boundary. The engine restarts 951 ns behind and gains under 3 ns an entry, so it is still 571 ns behind when the catch-up stopped after 264 cycles. A launch time 10 ns into the class's window about 500 cycles after the step completed as GATE.
+     - Serious
+     - ``settling`` stays high until the engine has caught up, and the catch-up limit is raised to 2,400 cycles. The specification gives the fall of ``settling`` as at most 760 cycles after the step without a forward slew and 2,520 cycles with one, and the time in which Qbv outcomes after a step are not exact as 770 and 2,530 cycles.
+     - Unit test ``txsched_gcl_settle_short`` (128 entries of 8 ns, steps at -1000, 0 and +1000 ppm, exact checks from the fall of ``settling``); bound assertion ``a_settle_bounded``.
+   * - V2
+     - A commit of a list that is refused, met by an admin write at w + 100 or by a second commit at w + 50, or made while no list runs and an admin gate is open. The refusal cycle was given only as a bound, so CANCELLED or ERROR, the ERROR of a replaced list and the close of the open admin gate after the refusal were undefined.
+     - Minor
+     - The check of every commit ends in cycle w + 274. An admin write or commit that completes by cycle w + 272 cancels or replaces the change, and the refused list sets no ERROR. After a refusal the gates and closes are as without the commit.
+     - Unit test ``txsched_gcl_limits`` (refusals at each bound and of a list that replaces a pending change); top tests ``gcl_refuse_short_entry``, ``gcl_refuse_short_cycle``, ``gcl_refuse_zero_run`` and ``gcl_refuse_all_fast_10g``.
+   * - V3
+     - The proof table gave ``a_gate_lead`` as 17 to 29 ns after the slot, while a forward slew puts the lead time of a correct release 7.37 ns after it, and the 7.84784 ns in LEAD_NS no longer followed from any rule.
+     - Minor
+     - The table gives the asserted range, whose lower bound applies only without a forward slew. A late cycle start does not move the lead time that the assertion reads. The 7.84784 ns are stated as kept, so that the lead time lies at least 17.37 ns after T.
+     - Bound assertion ``a_gate_lead`` under every test, with slews in ``txsched_slew_25g`` and ``txsched_slew_10g``.
+   * - V4
+     - A cycle time of 21 ns was in the range of the register table and of "Cycles and entries" while the new bound refuses it.
+     - Minor
+     - The cycle time of a list that runs is 22 ns to 10^9 ns, and 1 to 21 ns is answered OKAY and refused after the check.
+     - Unit test ``txsched_gcl_limits``; top test ``gcl_refuse_short_cycle``.
+   * - V5
+     - At 10 Gb/s a lane-4 frame ends 1.92 ns earlier than the lane-0 frame of its slot for some lengths, while the text said the close side was conservative by T - B, which can be 4.48 ns.
+     - Minor
+     - The margin is stated as the wire time of four bytes, at most 4.48448 ns at 10 Gb/s.
+     - The proof in ``dv/formal/gate`` (``a_fit4_rule``, end bound unchanged).
+   * - V6
+     - The README, the known-issues list and the earlier review rows still gave the SFD reference, the 1 ns margin and the 6 ns and 16 ns limits.
+     - Minor
+     - The README features and the known-issues list state the new rule, the earlier rows say that they are superseded, and the measured results of ``gate_launch_at_open`` and ``gate_exact_fit`` are replaced when those tests run under the new rule.
+     - None (documents).
+   * - V7
+     - The last entry of a list with an interval of 0 that starts before the cycle end (cycle 10,000 ns, entries 5,000 and 0) was both held to the cycle end and called always too short.
+     - Minor
+     - The last executed entry lasts from its start to the cycle end, so such an entry is refused only when that is under 8 ns.
+     - Unit test ``txsched_gcl_limits``; top test ``gcl_refuse_zero_run``.

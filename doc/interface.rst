@@ -397,7 +397,7 @@ Scheduler registers
    * - 0x080C
      - GCL_ADMIN_CYCLE_NS
      - RW
-     - Admin cycle time in nanoseconds, 1 to 10^9.
+     - Admin cycle time in nanoseconds, 1 to 10^9. A list runs only with 22 or more (see "Cycles and entries").
    * - 0x0810
      - GCL_ADMIN_EXT_NS
      - RW
@@ -457,7 +457,7 @@ Scheduler registers
 
 The sign of a CBSn_HI_CREDIT or CBSn_LO_CREDIT write is taken from the value after the byte strobes are applied, so a write of byte 3 alone can be refused. A refused write leaves the register and the shaper unchanged and sets no status bit or interrupt cause. Zero is accepted in both registers.
 
-The OPER registers and the operational entries read back the list in force, as committed, including entries that the cycle time cuts off. They read as zero until the first list change, and operational entries at or above GCL_OPER_LEN read as zero. An operational entry read is answered by the scheduler and takes up to four cycles more than other register reads. A commit with GCL_ADMIN_LEN outside 1 to 128, a cycle time outside 1 to 10^9, a base time with nanoseconds of 10^9 or more, or seconds of 2^33 or more is refused with SLVERR, sets ERROR and IRQ_SYS_CAUSE[2], and changes nothing (a pending change stays pending). A commit of a list that breaks the bounds of "Cycles and entries" is answered with OKAY and refused later, when the list has been checked, with ERROR and IRQ_SYS_CAUSE[2] as well (see "List change"). After the hard reset the admin list is cleared to zero over 128 cycles, and gate-list accesses wait until that has finished. GCL_ADMIN_GATES resets to zero, so every gate of a Qbv class is closed until GCL_ADMIN_GATES is written or a list runs.
+The OPER registers and the operational entries read back the list in force, as committed, including entries that the cycle time cuts off. They read as zero until the first list change, and operational entries at or above GCL_OPER_LEN read as zero. An operational entry read is answered by the scheduler and takes up to four cycles more than other register reads. A commit with GCL_ADMIN_LEN outside 1 to 128, a cycle time outside 1 to 10^9, a base time with nanoseconds of 10^9 or more, or seconds of 2^33 or more is refused with SLVERR, sets ERROR and IRQ_SYS_CAUSE[2], and changes nothing (a pending change stays pending). A commit of a list that breaks the bounds of "Cycles and entries", a cycle time of 1 to 21 ns included, is answered with OKAY and refused when the list has been checked, with ERROR and IRQ_SYS_CAUSE[2] as well (see "List change"). After the hard reset the admin list is cleared to zero over 128 cycles, and gate-list accesses wait until that has finished. GCL_ADMIN_GATES resets to zero, so every gate of a Qbv class is closed until GCL_ADMIN_GATES is written or a list runs.
 
 SA tables
 ~~~~~~~~~
@@ -1157,7 +1157,7 @@ In the rules below, w is the cycle in which a register write completes its last 
 Cycles and entries
 ^^^^^^^^^^^^^^^^^^
 
-The operational list repeats with its cycle time C (1 ns to 10^9 ns). Its cycle boundaries are T0 + kC for every integer k, where T0 is the time at which the list became operational, so the list is also defined before T0 (this matters only after a backward clock step). Within a cycle, entry n starts at the sum of the intervals of entries 0 to n - 1 and lasts its own interval. An entry that starts at or after C is not executed. An entry that would end after C is cut at C. When the intervals add up to less than C, the last entry holds its gates until the cycle ends. The executed entries therefore cover the cycle without a gap.
+The operational list repeats with its cycle time C (22 ns to 10^9 ns). Its cycle boundaries are T0 + kC for every integer k, where T0 is the time at which the list became operational, so the list is also defined before T0 (this matters only after a backward clock step). Within a cycle, entry n starts at the sum of the intervals of entries 0 to n - 1 and lasts its own interval. An entry that starts at or after C is not executed. An entry that would end after C is cut at C. When the intervals add up to less than C, the last entry holds its gates until the cycle ends. The executed entries therefore cover the cycle without a gap.
 
 The engine follows a list at its fixed delay (see "Gate timing at the scheduler") only when every executed entry lasts at least GCL_MIN_ENTRY_NS = 8 ns and the cycle time is at least GCL_MIN_CYCLE_NS = 22 ns. An executed entry lasts its interval, except the last executed entry, which lasts from its start to C. An entry with an interval of 0 that starts before C is therefore too short unless it is the last entry of the list, and entries that start at or after C can have any interval. A commit of a list that breaks either bound is refused (see "List change"). The two figures follow from the engine's pace and the largest advance of the lead time, 3.56256 ns a cycle at +1000 ppm with a forward slew. The engine takes one entry every two cycles, in which the whole-nanosecond lead time moves by at most 8 ns. It takes a cycle start no earlier than five cycles after the previous one, in which the lead time moves by at most 18 ns, and GCL_MIN_CYCLE_NS keeps one cycle more as a margin.
 
@@ -1175,7 +1175,7 @@ A write of 1 to GCL_COMMIT takes the admin values (base time, cycle time, extens
 
 The block first copies the admin list into the pending list and computes its gate timing, which takes at most 270 cycles. When the admin base time is before R, a sequential unit then finds T by restoring division of R minus the base time by the cycle time. The list in force keeps controlling the gates during both steps. T becomes known at most 420 cycles after cycle w + 2, so well before it is reached.
 
-While it computes the gate timing the block checks the list against the bounds of "Cycles and entries". A list that breaks them is refused. The change is dropped, GCL_STATUS.PENDING clears, GCL_STATUS.ERROR and IRQ_SYS_CAUSE[2] are set at most 275 cycles after cycle w, and the list in force keeps running. The write response of the commit is OKAY, because the refusal comes later. A refused commit has still replaced a change that was pending and not locked, as every commit does, so no change is pending after the refusal. A commit that waits for a locked change is checked after the swap, so its refusal comes up to 275 cycles after the swap, and the list made operational by the swap keeps running. An admin write while a commit is being checked cancels it as it cancels any change that is not locked, and sets CANCELLED but not ERROR.
+While it computes the gate timing the block checks the list against the bounds of "Cycles and entries". The check of every commit ends in cycle w + 274, 272 cycles after the engine sees the commit, whatever the length of the list. A list that breaks the bounds is refused in that cycle. The change is dropped, GCL_STATUS.PENDING clears from cycle w + 275, GCL_STATUS.ERROR is set in cycle w + 276 and IRQ_SYS_CAUSE[2] in cycle w + 277. The write response of the commit is OKAY, because the refusal comes later. Until the refusal the change counts as pending and not locked, so an admin write that completes in cycle w + 272 or earlier cancels it (CANCELLED, no ERROR), and a commit that completes in cycle w + 272 or earlier replaces it (no ERROR for the replaced list). After the refusal the gates, their closes and the gates while no list runs are as they would be without the commit, except that a change which the commit replaced stays replaced, so no change is pending. A commit that waits for a locked change is checked from the cycle after the swap, and its check ends 272 cycles later. The list that the swap made operational keeps running if it is refused.
 
 The cycle of the old list in which the change falls ends at T. The block makes the comparison T <= S + C + X, where S is the start of a cycle and C and X are the old list's cycle time and cycle-time extension (the GCL_ADMIN_EXT_NS value committed with the old list). It makes it first for the cycle in progress at the lead time when T becomes known and then at the start of every later cycle. The first cycle for which it holds ends at T instead of S + C. When T is before S + C the cycle is cut at T. When T is after S + C the last executed entry holds its gates until T, so the cycle is extended. The outcome does not depend on the exact moment T becomes known when C + X is below 2.9 us, or when no cycle that starts within 420 cycles after the commit satisfies the comparison.
 
@@ -1213,7 +1213,7 @@ The gate-list engine gives the release logic, for each class c, an open flag and
 
 When the flag of class c is set in a cycle, the gate of class c is open at every whole nanosecond x with open_ns[c] <= x < close_ns[c]. This holds under the list in force and under any list change that falls in that span. A commit, cancel or GCL_ADMIN_GATES write that the engine sees after that cycle can change the gates only from 4,096 ns after its own time ahead, which is longer than any frame lasts, so the promise always holds for x below the earlier of the close time and that point. The outputs show such a request at most GCL_DELAY + 1 cycles after the engine sees it.
 
-LEAD_NS covers the ten cycles from the lead time sample to the time sample T of the decision that uses the report (GCL_DELAY and three more), and four more cycles by which the engine can take a cycle start late (see the exceptions below). That is 14 x 2.56256 ns at +1000 ppm. A further 7.84784 ns is kept as a margin for a forward slew, and the sum is rounded up to whole nanoseconds. "Release rules" shows that the reported window is then the one in which the judged frame starts.
+LEAD_NS covers the ten cycles from the lead time sample to the time sample T of the decision that uses the report (GCL_DELAY and three more), and four more cycles by which the engine can take a cycle start late (see the exceptions below). That is 14 x 2.56256 ns at +1000 ppm. A further 7.84784 ns is kept, and the sum is rounded up to whole nanoseconds, so that without a slew the lead time of a report lies at least 17.37 ns after the time sample T of the decision that uses it. "Release rules" shows that the reported window is then the one in which the judged frame starts.
 
 The close is the end of the current entry plus the time that the gate stays open in the following entries, wrapping into the next cycle. A known change at T counts as a close at T plus the time from the start of the new list's cycle to its first entry that closes the class. A class that the new list's entry 0 closes therefore closes at T, and a class that the new list never closes stays open. While T is not yet known, and in the cycle after a commit, the close is at most R.
 
@@ -1234,9 +1234,9 @@ The longest window given to the release logic is that of the operational list wh
 Clock steps
 ^^^^^^^^^^^
 
-A step or a set of the clock moves time ahead in one cycle, forward or backward. While a list runs or a change time is known, every gate reads closed from that cycle, and ``settling`` is set from the next cycle on. The engine first makes a pending change that the old lead time had reached or the new lead time has reached. It aborts any change search in progress, so the division unit is free, and finds the cycle boundary at or before the new lead time plus 256 ns from the operational list by restoring division (69 cycles). It waits for the lead time to reach that boundary if it lies ahead, restarts at entry 0 of that cycle, and catches up with the lead time one entry every two cycles. ``settling`` stays set until the engine has caught up, or for at most 264 cycles of catch-up, and then 5 cycles more while the close pipeline empties.
+A step or a set of the clock moves time ahead in one cycle, forward or backward. While a list runs or a change time is known, every gate reads closed from that cycle, and ``settling`` is set from the next cycle on. The engine first makes a pending change that the old lead time had reached or the new lead time has reached. It aborts any change search in progress, so the division unit is free, and finds the cycle boundary at or before the new lead time plus 256 ns from the operational list by restoring division (69 cycles). It waits for the lead time to reach that boundary if it lies ahead, restarts at entry 0 of that cycle, and catches up with the lead time one entry every two cycles. ``settling`` stays set until the engine has caught up, and then 5 cycles more while the close pipeline empties.
 
-For every list that a commit accepts, ``settling`` falls at most 384 cycles after the step reaches time ahead, at every increment within +/-1000 ppm (the bound checker asserts it). This is 72 cycles to the end of the division, at most 32 cycles of waiting for the boundary at -1000 ppm, 264 cycles of catch-up for 128 entries, and the flush.
+Every entry of a list that a commit accepts lasts at least 8 ns and takes the engine two cycles, in which the lead time moves by at most 7.13 ns, so the engine gains at least 0.87 ns on the lead time with every entry and always catches up. The slowest case is 128 entries of 8 ns at +1000 ppm, which the engine enters up to one list cycle behind. Without a forward slew it needs up to 664 cycles of catch-up, and ``settling`` falls at most 760 cycles after the step reaches time ahead: 72 cycles to the end of the division, at most 32 cycles of waiting for the boundary at -1000 ppm, the catch-up and the flush. A forward slew that adds a nanosecond in every cycle makes the catch-up up to 2,340 cycles. The engine stops catching up after CATCH_UP_CYCLES = 2,400 cycles, so ``settling`` always falls at most 2,520 cycles after the step (the bound checker asserts it).
 
 A change whose time is not yet known takes a new reference time R (time ahead after the step plus 4,096 ns). A change whose time is known keeps it, and the comparison for the cycle that it ends is made again from the restart. The lock of a known change is compared again with the new time ahead, so a backward step can unlock it. This is safe because the scheduler lets the wire run empty before a step. Slews and rate changes keep time ahead monotonic and need no re-derivation. When no list runs and no change time is known, a step closes the gates only in the cycle it reaches time ahead and the cycle after.
 
@@ -1286,7 +1286,7 @@ A decision is taken in cycle r - 1, and its command and release token appear in 
      - 13,757,639,245 (3.20320 ns)
      - 5,503,055,698 (1.28128 ns)
 
-A frame of a class with CTRL.QBV set passes the gate check at a start position when its gate is open in G, the /S/ time of the position is at or after the opening (O x 2^32 <= B), and E is no later than the close (E <= C x 2^32). Every byte of a frame that passes, from /S/ to the end of its gap, then lies in the window. The same end bound E is used for a lane-0 and a lane-4 start, so the close side is conservative by T - B for a lane-4 start, which is the increment less four byte times at 25 Gb/s and at most 4.48448 ns at 10 Gb/s. S takes every position at 1.28128 ns (25 Gb/s) or 3.20320 ns (10 Gb/s, plus 1.28128 ns once), the position time at +1000 ppm rounded up, so E can also lie after the end of the gap by 0.1 % of the span at the nominal rate and 0.2 % at -1000 ppm, by the rounding of the wire length up to whole positions, and at 10 Gb/s by BASE. A class without CTRL.QBV ignores the gates.
+A frame of a class with CTRL.QBV set passes the gate check at a start position when its gate is open in G, the /S/ time of the position is at or after the opening (O x 2^32 <= B), and E is no later than the close (E <= C x 2^32). Every byte of a frame that passes, from /S/ to the end of its gap, then lies in the window. The same end bound E is used for a lane-0 and a lane-4 start, so for a lane-4 start the close side is conservative by the wire time of four bytes, which is at most 4.48448 ns at 10 Gb/s. S takes every position at 1.28128 ns (25 Gb/s) or 3.20320 ns (10 Gb/s, plus 1.28128 ns once), the position time at +1000 ppm rounded up, so E can also lie after the end of the gap by 0.1 % of the span at the nominal rate and 0.2 % at -1000 ppm, by the rounding of the wire length up to whole positions, and at 10 Gb/s by BASE. A class without CTRL.QBV ignores the gates.
 
 Without a slew, and while the engine keeps its fixed delay, the lead time that G belongs to lies after T + 17.37 ns and no later than T + 18.43 ns, at both rates and at every increment from -1000 to +1000 ppm. This is after B, which is never later than T, and before the end of every frame (S is at least 26.9 ns). G therefore shows the window in which the frame starts whenever the span from B to E lies in one, and the check is exact: a frame passes at a start position exactly when a window [O, C) of its class has O x 2^32 <= B and E <= C x 2^32. The 17.37 ns also cover the exceptions to the fixed delay of "Gate timing at the scheduler" when no slew runs, which are at most four cycles (10.25 ns) for a late cycle start and five cycles (12.82 ns) for a change after a cut cycle.
 
@@ -1305,7 +1305,7 @@ The scheduler takes a decision in cycle d only when all of the following hold. O
 - CTRL.TX_ENABLE is 1 and no TX soft reset is in progress (from the write that starts it until it has cleared).
 - The completion queue has a free entry. It holds 16 entries. Every decision takes one, and the entry is freed in the cycle its record leaves toward the transmit DMA. Records leave in decision order, and a sent frame's record waits for its SFD timestamp.
 - No held clock adjustment stops decisions: none from cycle w + 5 of the adjustment to cycle s + 10, where s is the cycle in which ``ahead_changed`` pulses (see "Time now and time ahead").
-- For a class with CTRL.QBV set, ``settling`` was low in cycles d - 9 to d - 1. ``settling`` is bounded (see "Clock steps") but its fall is not given to the cycle, so outcomes of Qbv classes during the first 393 cycles after a step or set while a list runs are not defined exactly.
+- For a class with CTRL.QBV set, ``settling`` was low in cycles d - 9 to d - 1. ``settling`` is bounded (see "Clock steps") but its fall is not given to the cycle, so outcomes of Qbv classes during the first 770 cycles after a step or set while a list runs (2,530 cycles while a forward slew runs) are not defined exactly.
 
 An error completion takes no wire time, so it does not wait for a start position. A frame that completes with an error is decided in the first cycle, from the cycle in which it is first judged, in which a decision is taken for its class, no class is released and no higher class completes with an error. This is the same at both rates, and at 10 Gb/s it includes the cycles whose slot has no valid word. In such a cycle a launch-time frame completes as LATE when its launch time lies before the interval of the lane-4 position of the next valid word, which is the end of the interval of the lane-0 position of the last valid word. The GATE outcome and the LATE outcome on a busy wire need a start position and are decided only in cycles with a valid word. A class whose frames all complete with errors on an otherwise idle scheduler therefore retires one every 8 cycles exactly, at both rates. A launch-time frame that waits behind k such frames of its class is judged 8k cycles after the first of them, and completes as LATE if its position has passed by then. This matters after a forward step or set, which can make many queued launch times pass at once.
 
@@ -1706,4 +1706,4 @@ Proofs
    * - The gate check passes a frame exactly under the rule of "Release rules", and no closed nanosecond lies in the span from B to E of a frame that passes, for every engine report that keeps its promise. The proof takes class 0, which stands for every class because the check is one loop body over the classes
      - ``dv/formal/gate/gate.sby``
      - 14 (k-induction)
-     - ``ul_txsched_chk``, on every Qbv release: ``a_gate_release`` (the span in the window), ``a_gate_opening`` (the opening no later than B) and ``a_gate_lead`` (the report's lead time 17 to 29 ns after the slot)
+     - ``ul_txsched_chk``, on every Qbv release: ``a_gate_release`` (the span in the window), ``a_gate_opening`` (the opening no later than B) and ``a_gate_lead`` (the lead time that the report belongs to, at most 29 ns after the slot time T, and more than 17 ns after it unless a forward slew runs)

@@ -19,10 +19,10 @@ Limits of the design
 
 - With a positive rate adjustment, lane 0 and lane 4 starts cannot hold +/-0.64 ns. The bound is a quarter of the increment, and ``make test TEST=txsched_launch_25g_p1000ppm`` measured 0.640640 ns at +1000 ppm.
 - A rate change, and a step, set or slew on an idle wire, reaches time ahead 10 cycles after its register write instead of in the next cycle, because the carries of the clock adders are pipelined. The write response is held until the change reaches time now, so software does not see the difference.
-- The gate-list engine advances by at most one entry every two cycles. Entries shorter than 6 ns or cycles shorter than 16 ns make it fall behind. The gates then stay safe but open late, so a frame that is not too long for its class can wait for many list cycles, or indefinitely when the short entries come before its longest window in every cycle, and a launch-time frame near the start of such a window can complete as GATE.
-- Gate times refer to the SFD, as launch times do, so /S/ and the preamble of a frame at the first start position of a window can leave before its gate opens, by less than 2.88288 ns at 25 Gb/s and 8.48848 ns at 10 Gb/s (3.38288 ns and 11.48848 ns during a forward slew). Bytes from the end of the launch times that the start position owns onward always lie in the window.
-- While a forward slew runs, a launch-time frame at 10 Gb/s less than 2 ns after its opening can complete as GATE, and after a cycle start that the gate-list engine takes late, one less than 11 ns (25 Gb/s) or 17 ns (10 Gb/s) after it. While a backward slew runs, a frame of at most 88 wire bytes at 25 Gb/s that ends less than 1.6 ns before its close can complete as GATE or wait.
-- After a step or set while a list runs, the fall of the gate-list settling flag is bounded (384 cycles) but not exact, so the outcomes of Qbv classes in that time are not predicted to the cycle.
+- A commit refuses a gate list with an executed entry shorter than 8 ns, which includes a zero-length entry before the cycle end other than the last entry, or with a cycle shorter than 22 ns, although IEEE Std 802.1Q allows such lists. The gate-list engine takes one entry every two cycles and cannot follow them at its fixed delay.
+- A lane-4 start is judged at its close with the end bound of the lane-0 start of the same slot, so the close check is conservative by the wire time of four bytes (up to 4.48 ns at 10 Gb/s), and the too-long margin is 4 ns at 25 Gb/s and 9 ns at 10 Gb/s, where an end bound taken from /S/ would need 3 ns and 6 ns.
+- While a forward slew runs and the gate-list engine takes a cycle start or a list change late, a launch-time frame whose start position has its /S/ less than 10.44 ns after the opening can complete as GATE. While a backward slew runs, a frame of at most 88 wire bytes at 25 Gb/s that ends less than 1.6 ns before its close can complete as GATE or wait.
+- After a step or set while a list runs, the fall of the gate-list settling flag is bounded (760 cycles, or 2,520 while a forward slew runs) but not exact, so the outcomes of Qbv classes in that time are not predicted to the cycle.
 - Two full classes can hold the whole shared pool of the page store (2 x 32 pages), and a third class then streams with its own 8 pages only. ``make test TEST=cbs_rate`` saw the line idle for 6,712 bytes in the first 5 us while two shaped classes filled the pool, and full rate after that.
 - The scheduler keeps best-effort frames away from a pending launch time with a wire time taken at +1000 ppm, so it can lose up to one start position before a launch-time frame.
 - OutPktsTooLong never counts, because a frame too long for the SecY is refused earlier as DESC_ERROR. A transmit frame released or completed during the counter sweep after the hard reset is not counted.
