@@ -177,7 +177,7 @@ module ul_csr_gcl
       if (cfg.ev_gcl_cancel) begin
         cancelled <= 1'b1;
       end
-      if (commit_request && values_bad) begin
+      if ((commit_request && values_bad) || cfg.ev_gcl_refused) begin
         error <= 1'b1;
       end
     end
@@ -192,7 +192,7 @@ module ul_csr_gcl
     end else begin
       cfg.gcl_commit      <= commit_request && !values_bad;
       cfg.gcl_admin_write <= admin_write || (list_state == LIST_READ && acc_write);
-      commit_refused      <= commit_request && values_bad;
+      commit_refused      <= (commit_request && values_bad) || cfg.ev_gcl_refused;
     end
   end
 

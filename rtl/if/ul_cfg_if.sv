@@ -146,6 +146,7 @@ interface ul_cfg_if;
   logic                        ev_rx_overrun;
   logic                        ev_pn_exhausted;
   logic                        ev_gcl_cancel;
+  logic                        ev_gcl_refused;
   logic                        ev_capture            [          2];
   logic                        ev_pps;
 
@@ -268,6 +269,7 @@ interface ul_cfg_if;
       input ev_rx_overrun,
       input ev_pn_exhausted,
       input ev_gcl_cancel,
+      input ev_gcl_refused,
       input ev_capture,
       input ev_pps
   );
@@ -358,7 +360,8 @@ interface ul_cfg_if;
       input tx_sc,
       input tx_sa,
       input tx_sa_exhausted,
-      output ev_gcl_cancel
+      output ev_gcl_cancel,
+      output ev_gcl_refused
   );
 
   modport secy_tx(

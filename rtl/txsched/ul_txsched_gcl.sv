@@ -76,6 +76,7 @@ module ul_txsched_gcl
   change_e                                                    change_view;
   logic                                                       cancel;
   logic                                                       withdraw;
+  logic                                                       refuse;
   logic                                                       change_wait;
   logic                                                       pending;
 
@@ -217,6 +218,7 @@ module ul_txsched_gcl
       .passed           (passed),
       .cancel           (cancel),
       .withdraw         (withdraw),
+      .refuse           (refuse),
       .change_id        (change_id),
       .ref_time         (ref_time),
       .change_time      (change_time),
@@ -687,9 +689,11 @@ module ul_txsched_gcl
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cfg.ev_gcl_cancel <= 1'b0;
+      cfg.ev_gcl_cancel  <= 1'b0;
+      cfg.ev_gcl_refused <= 1'b0;
     end else begin
-      cfg.ev_gcl_cancel <= cancel;
+      cfg.ev_gcl_cancel  <= cancel;
+      cfg.ev_gcl_refused <= refuse;
     end
   end
 

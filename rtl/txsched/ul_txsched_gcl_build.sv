@@ -21,6 +21,7 @@ module ul_txsched_gcl_build
     output logic                                     done,
     output logic       [  FLAT_NS_W-1:0]             base_flat,
     output logic       [      LEN_W-1:0]             exec_len,
+    output logic                                     refused,
     output logic       [NUM_CLASSES-1:0][OPEN_W-1:0] first_close,
     output logic       [NUM_CLASSES-1:0][OPEN_W-1:0] window_max
 );
@@ -52,6 +53,11 @@ module ul_txsched_gcl_build
   logic         [      SUM_W-1:0]               start_sum;
   logic         [      SUM_W-1:0]               executed_end;
   logic                                         executed;
+
+  // Time left in the cycle from the start of each entry, and the length checks
+  logic         [        SUM_W:0]               left;
+  logic                                         left_short;
+  logic                                         interval_short;
 
   // Backward pass
   logic         [      SUM_W-1:0]               next_start;
@@ -196,6 +202,26 @@ module ul_txsched_gcl_build
             first_close[c] <= OPEN_W'(start_sum[OFFSET_W-1:0]);
           end
         end
+      end
+    end
+  end
+
+  // Check every executed entry against the shortest the engine follows. An entry lasts its
+  // interval, except the last one in the list and one cut by the cycle end, which last to the end.
+  assign left_short     = (left < (SUM_W + 1)'(GCL_MIN_ENTRY_NS));
+  assign interval_short = (rd_interval < INTERVAL_W'(GCL_MIN_ENTRY_NS));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      left    <= '0;
+      refused <= 1'b0;
+    end else if (start) begin
+      left    <= (SUM_W + 1)'(cycle_ns);
+      refused <= (cycle_ns < CYCLE_NS_W'(GCL_MIN_CYCLE_NS));
+    end else if ((state == BUILD_SUM) && data_valid) begin
+      left <= left - (SUM_W + 1)'(rd_interval);
+      if (executed && (left_short || (!data_last && interval_short))) begin
+        refused <= 1'b1;
       end
     end
   end

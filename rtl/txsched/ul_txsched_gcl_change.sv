@@ -32,6 +32,7 @@ module ul_txsched_gcl_change
     output logic                                  passed,
     output logic                                  cancel,
     output logic                                  withdraw,
+    output logic                                  refuse,
     output logic [            1:0]                change_id,
     output logic [  FLAT_NS_W-1:0]                ref_time,
     output logic [  FLAT_NS_W-1:0]                change_time,
@@ -63,30 +64,33 @@ module ul_txsched_gcl_change
     CHANGE_WAIT,
     CHANGE_SEARCH,
     CHANGE_CHECK,
-    CHANGE_SET
+    CHANGE_SET,
+    CHANGE_REFUSE
   } change_state_e;
 
-  change_state_e                               change_state;
-  logic                                        reached;
-  logic                                        passed_q;
-  logic                                        locked;
-  logic                                        commit_now;
-  logic                                        status_passed;
-  logic                                        status_q;
-  logic                                        swapped_early;
-  logic          [  FLAT_NS_W-1:0]             swapped_time;
-  logic          [  FLAT_NS_W-1:0]             lock_at;
-  logic          [  FLAT_NS_W-1:0]             change_lead;
-  logic          [  FLAT_NS_W-1:0]             candidate;
-  logic          [NUM_CLASSES-1:0][OPEN_W-1:0] pend_first;
-  logic                                        start_queued;
-  logic                                        build_start;
-  logic                                        build_abort;
-  logic                                        build_done;
-  logic          [  FLAT_NS_W-1:0]             build_base_flat;
-  logic          [      LEN_W-1:0]             build_exec_len;
-  logic          [NUM_CLASSES-1:0][OPEN_W-1:0] build_first;
-  logic          [NUM_CLASSES-1:0][OPEN_W-1:0] build_window;
+  change_state_e                                              change_state;
+  logic                                                       reached;
+  logic                                                       passed_q;
+  logic                                                       locked;
+  logic                                                       commit_now;
+  logic                                                       status_passed;
+  logic                                                       status_q;
+  logic                                                       swapped_early;
+  logic          [                 FLAT_NS_W-1:0]             swapped_time;
+  logic          [                 FLAT_NS_W-1:0]             lock_at;
+  logic          [                 FLAT_NS_W-1:0]             change_lead;
+  logic          [                 FLAT_NS_W-1:0]             candidate;
+  logic          [               NUM_CLASSES-1:0][OPEN_W-1:0] pend_first;
+  logic                                                       start_queued;
+  logic                                                       build_start;
+  logic                                                       build_abort;
+  logic                                                       build_done;
+  logic                                                       build_refused;
+  logic          [$clog2(GCL_CHECK_CYCLES+1)-1:0]             check_left;
+  logic          [                 FLAT_NS_W-1:0]             build_base_flat;
+  logic          [                     LEN_W-1:0]             build_exec_len;
+  logic          [               NUM_CLASSES-1:0][OPEN_W-1:0] build_first;
+  logic          [               NUM_CLASSES-1:0][OPEN_W-1:0] build_window;
 
   // Once time ahead reaches the lock time of a known change, admin writes no longer cancel it and
   // commits wait. Frames released before the lock end before the old list could differ from it.
@@ -129,18 +133,32 @@ module ul_txsched_gcl_change
     end
   end
 
-  assign pending      = unknown || (known && !status_passed) || swapped_early;
+  assign pending = unknown || (known && !status_passed) || swapped_early;
 
   // A commit that meets a locked change waits for the swap
-  assign commit_now   = cfg.gcl_commit && !locked;
+  assign commit_now = cfg.gcl_commit && !locked;
   assign start_queued = queued && !known;
-  assign cancel       = cfg.gcl_admin_write && (locked ? queued : (unknown || known));
+  assign cancel = cfg.gcl_admin_write && (locked ? queued : (unknown || known));
 
-  assign build_start  = commit_now || start_queued;
+  assign build_start = commit_now || start_queued;
 
   // A known change that is replaced or cancelled no longer ends the cycle in progress
-  assign withdraw     = known && (commit_now || (cancel && !locked));
-  assign build_abort  = cancel && !locked;
+  assign withdraw = known && (commit_now || (cancel && !locked));
+  assign build_abort = cancel && !locked;
+
+  // A refused list is dropped when its check ends, a fixed time after the commit, so that a
+  // cancel or a replacement meets it the same way for every list length
+  assign refuse = (change_state == CHANGE_REFUSE) && (check_left == 1) && !cancel && !build_start;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      check_left <= '0;
+    end else if (build_start) begin
+      check_left <= $bits(check_left)'(GCL_CHECK_CYCLES);
+    end else if (check_left != '0) begin
+      check_left <= check_left - 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -193,7 +211,12 @@ module ul_txsched_gcl_change
         unique case (change_state)
           CHANGE_BUILD: begin
             if (build_done) begin
-              change_state <= CHANGE_BASE;
+              change_state <= build_refused ? CHANGE_REFUSE : CHANGE_BASE;
+            end
+          end
+          CHANGE_REFUSE: begin
+            if (refuse) begin
+              change_state <= CHANGE_IDLE;
             end
           end
 
@@ -294,13 +317,14 @@ module ul_txsched_gcl_change
       .done       (build_done),
       .base_flat  (build_base_flat),
       .exec_len   (build_exec_len),
+      .refused    (build_refused),
       .first_close(build_first),
       .window_max (build_window)
   );
 
   // While a change is pending the longest windows are those of both lists, and no limit while
   // the pending list is still being built
-  assign pend_building     = queued || (change_state == CHANGE_BUILD);
-  assign pend_window_valid = (change_state != CHANGE_IDLE) && (change_state != CHANGE_BUILD);
+  assign pend_building = queued || (change_state == CHANGE_BUILD) || (change_state == CHANGE_REFUSE);
+  assign pend_window_valid = (change_state != CHANGE_IDLE) && !pend_building;
 
 endmodule

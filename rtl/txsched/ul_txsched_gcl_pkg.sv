@@ -30,8 +30,8 @@ package ul_txsched_gcl_pkg;
   localparam int unsigned GCL_DELAY = 7;
 
   // The engine runs this far ahead of time ahead, so that its report is current when a slot is
-  // judged three cycles later, up to the far edge of the launch times of a 10G lane-0 position,
-  // also when it takes a cycle start up to four cycles late
+  // judged three cycles later, also when it takes a cycle start up to four cycles late. The
+  // extra five 10G byte times keep the lead time 17 ns past the slot time without a slew.
   localparam int unsigned LATE_START_CYCLES = 4;
   localparam int unsigned GATE_REPORT_CYCLES = GCL_DELAY + 3 + LATE_START_CYCLES;
   localparam longint unsigned LEAD_SPAN = (2 * GATE_REPORT_CYCLES + 3) * INCR_BOUND / 2
@@ -45,8 +45,16 @@ package ul_txsched_gcl_pkg;
   // A no-list gate write that closes a class takes effect this far ahead
   localparam logic [FLAT_NS_W-1:0] ADMIN_CLOSE_NS = FLAT_NS_W'(4096);
 
-  // Catch-up after a re-derivation, two cycles for every entry
-  localparam int unsigned CATCH_UP_CYCLES = 2 * GCL_ENTRIES + 8;
+  // Shortest executed entry and cycle that the engine follows at its fixed delay, at +1000 ppm
+  // with a forward slew, and the cycles from a commit to the end of its check
+  localparam int unsigned GCL_MIN_ENTRY_NS = 8;
+  localparam int unsigned GCL_MIN_CYCLE_NS = 22;
+  localparam int unsigned GCL_CHECK_CYCLES = 272;
+
+  // Catch-up after a re-derivation. The engine takes a cycle start as soon as the lead time
+  // reaches it, so it walks at most one cycle of two cycles an entry, and the entries of the next
+  // cycle that the lead time has passed.
+  localparam int unsigned CATCH_UP_CYCLES = 320;
 
   // One list entry as held in a bank
   typedef struct packed {

@@ -235,6 +235,7 @@ module tb_csr;
   assign cfg.ev_rx_overrun       = ev_rx_overrun || (collide_overrun && u_dut.acc_start && u_dut.acc_write);
   assign cfg.ev_pn_exhausted = ev_pn_exhausted;
   assign cfg.ev_gcl_cancel = ev_gcl_cancel;
+  assign cfg.ev_gcl_refused = 1'b0;
   assign cfg.ev_capture[0] = ev_capture0;
   assign cfg.ev_capture[1] = ev_capture1;
   assign cfg.ev_pps = ev_pps;

@@ -30,5 +30,8 @@ bind ul_txsched_gcl ul_txsched_gcl_chk u_gcl_chk (
     .sync_idle    (sync_state == SYNC_IDLE),
     .wrap_due     (wrap_due),
     .advance_due  (advance_due),
-    .upset        (disturb && !do_wrap)
+    .final_cycle  (final_cycle),
+    .upset        (disturb && !do_wrap),
+    .build_start  (u_change.build_start),
+    .refuse       (refuse)
 );

@@ -33,21 +33,21 @@ module ul_txsched_gcl_chk
     input logic                   sync_idle,
     input logic                   wrap_due,
     input logic                   advance_due,
-    input logic                   upset
+    input logic                   final_cycle,
+    input logic                   upset,
+    input logic                   build_start,
+    input logic                   refuse
 );
 
   localparam int unsigned OPER_READ_LIMIT = 3;
 
-  // Shortest entry and cycle, in whole ns, that the engine follows within GCL_DELAY cycles
-  localparam int unsigned GCL_MIN_ENTRY_NS = 6;
-  localparam int unsigned GCL_MIN_CYCLE_NS = 16;
-
   // Longest time settling is high after a step: the search, the wait for the restart boundary
   // at -1000 ppm, the catch-up and the pipeline flush
-  localparam int unsigned GCL_SETTLE_CYCLES = 112 + CATCH_UP_CYCLES + 8;
+  localparam int unsigned GCL_SETTLE_CYCLES = 384;
   localparam int unsigned UPSET_CYCLES = 5;
 
   int unsigned settle_cycles;
+  int unsigned build_cycles;
   int unsigned upset_age;
   logic [FLAT_NS_W-1:0] ahead_prev;
   logic [FLAT_NS_W-1:0] entry_begin;
@@ -102,7 +102,10 @@ module ul_txsched_gcl_chk
                         && (ahead_prev >= entry_end);
   assign late_wrap = arm && sync_idle && !stepped && wrap_due && (ahead_prev >= cycle_end);
 
-  assign excused = short_entry || short_cycle || (upset_age < UPSET_CYCLES) || settle;
+  // A commit refuses lists with shorter entries or cycles, so only the last cycle of a list that a
+  // change cuts short can hold them
+  assign excused = (final_cycle && (short_entry || short_cycle)) || (upset_age < UPSET_CYCLES) ||
+      settle;
 
   // Remember an excused lag until the engine has caught up
   always_ff @(posedge clk) begin
@@ -144,6 +147,24 @@ module ul_txsched_gcl_chk
   ) || $past(
       oper_rd_req, 3
   ));
+
+  // Every check ends in a fixed cycle, so the build must be done before it
+  always_ff @(posedge clk) begin
+    if (!rst_n || build_start) begin
+      build_cycles <= 0;
+    end else if (build_busy) begin
+      build_cycles <= build_cycles + 1;
+    end
+  end
+
+  a_build_in_check :
+  assert property (@(posedge clk) disable iff (!rst_n) build_busy |-> build_cycles < GCL_CHECK_CYCLES - 1);
+
+  a_refuse_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) refuse |=> !refuse);
+
+  a_refuse_unknown :
+  assert property (@(posedge clk) disable iff (!rst_n) refuse |-> (unknown && !known && !build_busy));
 
   a_cancel_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) ev_cancel |=> !ev_cancel);
