@@ -59,6 +59,7 @@ module ul_txsched
   logic        [    DELTA_W-1:0] off_lo;
   logic        [    DELTA_W-1:0] off_mid;
   logic        [    DELTA_W-1:0] off_hi;
+  logic        [    DELTA_W-1:0] off_start4;
 
   // Gate-list engine and shapers
   logic        [NUM_CLASSES-1:0] gcl_gate_open;
@@ -284,7 +285,8 @@ module ul_txsched
       .slot_valid    (slot_valid),
       .off_lo        (off_lo),
       .off_mid       (off_mid),
-      .off_hi        (off_hi)
+      .off_hi        (off_hi),
+      .off_start4    (off_start4)
   );
 
   // Subtract each 32-bit chunk in two halves, the upper half selected by the lower borrow,
@@ -422,15 +424,17 @@ module ul_txsched
     end
   end
 
-  // Window reported three cycles before the slot against the frame's positions and end bound
+  // Window reported three cycles before the slot against the /S/ of its positions and the end bound
   ul_txsched_gate #(
       .DELTA_NS_W (DELTA_NS_W),
       .DELTA_W    (DELTA_W),
-      .LENGTH_NS_W(LENGTH_NS_W)
+      .LENGTH_NS_W(LENGTH_NS_W),
+      .SLOT_BIAS  (SLOT_BIAS)
   ) u_gate (
       .clk        (clk),
       .rst_n      (rst_n),
       .clear      (cfg.tx_clear),
+      .rate_10g   (rate_10g_q),
       .gate_open  (gcl_gate_open),
       .open_ns    (gcl_open_ns),
       .close_ns   (gcl_close_ns),
@@ -441,8 +445,7 @@ module ul_txsched
       .slot_ns_low(slot_ns_low[DELTA_NS_W+1:0]),
       .threshold  (s3_gate_thr),
       .length_ns  (s3_length_ns),
-      .off_mid    (off_mid),
-      .off_hi     (off_hi),
+      .off_start4 (off_start4),
       .fit4       (s4_gate_fit4),
       .fit0       (s4_gate_fit0),
       .too_long   (s4_too_long),

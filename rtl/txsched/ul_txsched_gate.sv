@@ -5,11 +5,13 @@ module ul_txsched_gate
 #(
     parameter int unsigned DELTA_NS_W = 16,
     parameter int unsigned DELTA_W = DELTA_NS_W + FRAC_W,
-    parameter int unsigned LENGTH_NS_W = 16
+    parameter int unsigned LENGTH_NS_W = 16,
+    parameter logic [DELTA_W-1:0] SLOT_BIAS = DELTA_W'(16) << FRAC_W
 ) (
     input logic clk,
     input logic rst_n,
     input logic clear,
+    input logic rate_10g,
 
     // Engine report for the lead time, seven cycles old
     input logic [NUM_CLASSES-1:0] gate_open,
@@ -23,12 +25,11 @@ module ul_txsched_gate
     input logic [    FRAC_W-1:0] slot_frac,
     input logic [DELTA_NS_W+1:0] slot_ns_low,
 
-    // Frame end above the biased slot time, the frame length in ns, and the ends of the launch
-    // times of the two positions above the biased slot time, in stage 3
-    input logic [    DELTA_W-1:0] threshold[NUM_CLASSES],
-    input logic [LENGTH_NS_W-1:0] length_ns[NUM_CLASSES],
-    input logic [    DELTA_W-1:0] off_mid,
-    input logic [    DELTA_W-1:0] off_hi,
+    // Frame end above the biased slot time, the frame length in ns, and the /S/ time of the
+    // lane-4 position above the biased slot time, in stage 3
+    input logic [    DELTA_W-1:0] threshold [NUM_CLASSES],
+    input logic [LENGTH_NS_W-1:0] length_ns [NUM_CLASSES],
+    input logic [    DELTA_W-1:0] off_start4,
 
     // Verdicts in stage 4 for the lane-4 and the lane-0 position
     output logic [NUM_CLASSES-1:0] fit4,
@@ -46,9 +47,11 @@ module ul_txsched_gate
   localparam int unsigned WAIT_STAGES = 3;
 
   // A frame is too long when its length in whole ns plus this margin exceeds the longest window.
-  // The first position after an opening starts its frame before the opening, so only the
-  // rounding of the span down to whole ns is left.
-  localparam int unsigned TOO_LONG_MARGIN_NS = 1;
+  // The margin covers the rounding of the span down to whole ns and the distance from an opening
+  // to the slot time of the first position whose /S/ is at or after it, which is below one word
+  // spacing: one increment at 25G and three at 10G.
+  localparam int unsigned TOO_LONG_MARGIN_25G_NS = 4;
+  localparam int unsigned TOO_LONG_MARGIN_10G_NS = 9;
   localparam int unsigned WINDOW_W = LENGTH_NS_W + 1;
 
   typedef struct packed {
@@ -101,6 +104,7 @@ module ul_txsched_gate
 
   // Settling seen in any stage
   logic    [            8:0] settle_history;
+  logic    [   WINDOW_W-1:0] margin;
 
   // Take the engine report and subtract time ahead in two halves
   always_ff @(posedge clk) begin
@@ -241,8 +245,10 @@ module ul_txsched_gate
     end
   end
 
-  // Stage 4: verdicts. A position counts as at or after the opening when the opening lies
-  // before the end of the launch times it owns.
+  assign margin = WINDOW_W'(rate_10g ? TOO_LONG_MARGIN_10G_NS : TOO_LONG_MARGIN_25G_NS);
+
+  // Stage 4: verdicts. A position passes the opening when its /S/ is at or after it, and the
+  // lane-0 /S/ is the slot time itself.
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       close_fit_4 <= '0;
@@ -252,10 +258,9 @@ module ul_txsched_gate
     end else begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         close_fit_4[c] <= ready_3[c] && !neg_3[c] && (big_3[c] || delta_3[c] >= threshold[c]);
-        open4_4[c] <= open_before_3[c] || (!open_after_3[c] && open_delta_3[c] < off_mid);
-        open0_4[c] <= open_before_3[c] || (!open_after_3[c] && open_delta_3[c] < off_hi);
-        too_long[c] <= window_short[c] &&
-            (window_low[c] < WINDOW_W'(length_ns[c]) + WINDOW_W'(TOO_LONG_MARGIN_NS));
+        open4_4[c] <= open_before_3[c] || (!open_after_3[c] && open_delta_3[c] <= off_start4);
+        open0_4[c] <= open_before_3[c] || (!open_after_3[c] && open_delta_3[c] <= SLOT_BIAS);
+        too_long[c] <= window_short[c] && (window_low[c] < WINDOW_W'(length_ns[c]) + margin);
       end
     end
   end

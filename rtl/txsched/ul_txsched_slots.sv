@@ -19,11 +19,13 @@ module ul_txsched_slots
     output logic [FLAT_NS_W/2-1:0] slot_ns_high,
     output logic [DELTA_W-1:0] slot_mid_early,
 
-    // Bounds of the two positions above the biased time ahead, five cycles after the sample
+    // Bounds of the two positions and the /S/ time of the lane-4 position above the biased time
+    // ahead, five cycles after the sample
     output logic               slot_valid,
     output logic [DELTA_W-1:0] off_lo,
     output logic [DELTA_W-1:0] off_mid,
-    output logic [DELTA_W-1:0] off_hi
+    output logic [DELTA_W-1:0] off_hi,
+    output logic [DELTA_W-1:0] off_start4
 );
 
   localparam int unsigned STEP_W = 48;
@@ -63,6 +65,7 @@ module ul_txsched_slots
     gap_e               next_gap;
     logic [INCR_W-1:0]  incr;
     logic [DELTA_W-1:0] bt3;
+    logic [DELTA_W-1:0] bt4;
     logic [DELTA_W-1:0] bt5;
     logic [DELTA_W-1:0] bt7;
     logic [STEP_W-1:0]  step;
@@ -96,10 +99,13 @@ module ul_txsched_slots
   logic       [    SUM_W-1:0] edge_used;
   logic       [    SUM_W-1:0] held_edge;
   logic       [    SUM_W-1:0] held_span;
+  logic       [  DELTA_W-1:0] start_next;
+  logic       [  DELTA_W-1:0] held_start;
   logic                       held_valid;
   logic       [    SUM_W-1:0] edge_left;
   logic       [    SUM_W-1:0] step_next;
   logic       [  DELTA_W-1:0] lo_predicted;
+  logic       [  DELTA_W-1:0] start_predicted;
 
   // Phase of the word that will carry the SFD of this slot
   always_comb begin
@@ -163,6 +169,7 @@ module ul_txsched_slots
       stage_b.next_gap <= stage_a.next_gap;
       stage_b.incr     <= stage_a.incr;
       stage_b.bt3      <= stage_a.bt + {stage_a.bt[DELTA_W-2:0], 1'b0};
+      stage_b.bt4      <= {stage_a.bt[DELTA_W-3:0], 2'b00};
       stage_b.bt5      <= stage_a.bt + {stage_a.bt[DELTA_W-3:0], 2'b00};
       stage_b.bt7      <= {stage_a.bt[DELTA_W-4:0], 3'b000} - stage_a.bt;
       stage_b.step     <= stage_a.step;
@@ -211,17 +218,29 @@ module ul_txsched_slots
     span_used      = next_steady ? span_measured : span_predicted;
   end
 
+  // The next valid slot has the /S/ of its lane-4 position in lane 4 of this word
+  assign start_next = stage_d.bt4 - DELTA_W'(span_used);
+
   // Time to the next cycle's sample, the increment across a step
-  assign step_next = stage_c.steady ? SUM_W'(stage_c.step) : SUM_W'(stage_d.incr);
+  assign step_next  = stage_c.steady ? SUM_W'(stage_c.step) : SUM_W'(stage_d.incr);
 
   // Lower bound predicted from the increment, for the first slot after reset
   always_comb begin
     logic [INCR_W+1:0] incr3;
     incr3 = (INCR_W + 2)'(stage_d.incr) + (INCR_W + 2)'({stage_d.incr, 1'b0});
     case (stage_d.prev_gap)
-      GAP_THREE: lo_predicted = stage_d.bt5 - DELTA_W'(incr3 >> 1);
-      GAP_TWO:   lo_predicted = stage_d.bt5 - DELTA_W'(stage_d.incr);
-      default:   lo_predicted = stage_d.bt5 - DELTA_W'(stage_d.incr >> 1);
+      GAP_THREE: begin
+        lo_predicted    = stage_d.bt5 - DELTA_W'(incr3 >> 1);
+        start_predicted = stage_d.bt4 - DELTA_W'(incr3);
+      end
+      GAP_TWO: begin
+        lo_predicted    = stage_d.bt5 - DELTA_W'(stage_d.incr);
+        start_predicted = stage_d.bt4 - DELTA_W'({stage_d.incr, 1'b0});
+      end
+      default: begin
+        lo_predicted    = stage_d.bt5 - DELTA_W'(stage_d.incr >> 1);
+        start_predicted = stage_d.bt4 - DELTA_W'(stage_d.incr);
+      end
     endcase
   end
 
@@ -232,18 +251,22 @@ module ul_txsched_slots
       held_valid <= 1'b0;
       held_edge  <= '0;
       held_span  <= '0;
+      held_start <= '0;
       edge_left  <= '0;
       off_lo     <= '0;
       off_mid    <= '0;
       off_hi     <= '0;
+      off_start4 <= '0;
     end else begin
       slot_valid <= stage_d.valid;
       off_mid    <= stage_d.bt5 + BIAS;
       off_hi     <= DELTA_W'(edge_used) + BIAS;
       if (!held_valid) begin
-        off_lo <= lo_predicted + BIAS;
+        off_lo     <= lo_predicted + BIAS;
+        off_start4 <= start_predicted + BIAS;
       end else if (stage_d.valid) begin
-        off_lo <= DELTA_W'(held_edge - held_span) + BIAS;
+        off_lo     <= DELTA_W'(held_edge - held_span) + BIAS;
+        off_start4 <= held_start + BIAS;
       end else begin
         off_lo <= DELTA_W'(edge_left) + BIAS;
       end
@@ -251,6 +274,7 @@ module ul_txsched_slots
         held_valid <= 1'b1;
         held_edge  <= edge_used;
         held_span  <= span_used;
+        held_start <= start_next;
       end
 
       // Follow the last edge into the 10G cycles without a word, where launch times before it

@@ -27,6 +27,7 @@ bind ul_txsched ul_txsched_chk u_txsched_chk (
     .gcl_lead      (u_gcl.lead),
     .close_ns      (gcl_close_ns),
     .ahead_flat    (time_bus.ahead_flat),
+    .ahead_incr    (time_bus.ahead_incr),
     .slew_left     (time_bus.ahead_slew_left),
     .ahead_stepped (time_bus.ahead_stepped),
     .adjusting     (adjusting),

@@ -31,6 +31,7 @@ module ul_txsched_chk
     input logic       [  FLAT_NS_W-1:0] gcl_lead,
     input logic       [  FLAT_NS_W-1:0] close_ns     [NUM_CLASSES],
     input flat_time_t                   ahead_flat,
+    input logic       [     INCR_W-1:0] ahead_incr,
     input logic       [SLEW_LEFT_W-1:0] slew_left,
     input logic                         ahead_stepped,
     input logic                         adjusting,
@@ -58,15 +59,6 @@ module ul_txsched_chk
   localparam longint unsigned SPAN_10G = (5 * INCR_BOUND + 3) / 4 + 1;
   localparam longint unsigned BASE_10G = (INCR_BOUND + 1) / 2;
 
-  // Byte times at the increment bound, and the most by which an SFD can precede the opening of
-  // its window, without and with a forward slew (2^-32 ns)
-  localparam longint unsigned BYTE_25G = INCR_BOUND / 8;
-  localparam longint unsigned BYTE_10G = (5 * INCR_BOUND) / 16;
-  localparam longint unsigned SFD_LEAD_25G = INCR_BOUND / 4;
-  localparam longint unsigned SFD_LEAD_10G = (3 * INCR_BOUND - 4 * BYTE_10G) / 2;
-  localparam longint unsigned SLEW_LEAD_25G = 64'd1 << (FRAC_W - 1);
-  localparam longint unsigned SLEW_LEAD_10G = 64'd3 << (FRAC_W - 1);
-  localparam int unsigned SLEW_AGES = 4;
 
   // The report a release was judged on belongs to the lead time of cycle r - 17, which the
   // engine's lead register holds in cycle r - 16. Without a forward slew that lead time lies
@@ -86,10 +78,11 @@ module ul_txsched_chk
   int unsigned                   step_age;
 
   flat_time_t                    ahead_history      [ HISTORY];
+  logic        [     INCR_W-1:0] incr_history       [ HISTORY];
   logic        [NUM_CLASSES-1:0] open_history       [ HISTORY];
   logic        [  FLAT_NS_W-1:0] close_history      [ HISTORY] [NUM_CLASSES];
   logic        [  FLAT_NS_W-1:0] opening_history    [ HISTORY] [NUM_CLASSES];
-  wide_t                         sfd_bound;
+  wide_t                         start_time;
   wide_t                         opening_bound;
   logic        [NUM_CLASSES-1:0] qbv_history        [ HISTORY];
   logic        [SLEW_LEFT_W-1:0] slew_history       [ HISTORY];
@@ -135,6 +128,7 @@ module ul_txsched_chk
   // Keep the samples each release was decided on
   always_ff @(posedge clk) begin
     ahead_history[0] <= ahead_flat;
+    incr_history[0] <= ahead_incr;
     open_history[0] <= gate_open;
     close_history[0] <= close_ns;
     opening_history[0] <= open_ns;
@@ -142,6 +136,7 @@ module ul_txsched_chk
     slew_history[0] <= slew_left;
     for (int age = 1; age < HISTORY; age++) begin
       ahead_history[age] <= ahead_history[age-1];
+      incr_history[age] <= incr_history[age-1];
       open_history[age] <= open_history[age-1];
       close_history[age] <= close_history[age-1];
       opening_history[age] <= opening_history[age-1];
@@ -216,28 +211,25 @@ module ul_txsched_chk
         )
     );
 
-  // Latest SFD time of the release plus the most it may precede its window's opening
+  // /S/ time of the release: the slot time for a lane-0 start, and lane 4 of the previous valid
+  // word for a lane-4 start. A 10G SFD word in phase 0 follows its previous word by 3 cycles.
   always_comb begin
-    longint unsigned lead;
-    logic            slewing;
-    slewing = 1'b0;
-    for (int age = SLOT_AGE - SLEW_AGES; age < SLOT_AGE; age++) begin
-      slewing = slewing || (slew_history[age] != '0);
+    int                      gap;
+    flat_time_t              word;
+    logic       [INCR_W-1:0] incr;
+    wide_t                   byte_time;
+    gap = 0;
+    if (token.lane4) begin
+      gap = (rate_10g && sfd_phase == 3'(0)) ? 3 : (rate_10g ? 2 : 1);
     end
-    if (rate_10g) begin
-      lead = SFD_LEAD_10G + (slewing ? SLEW_LEAD_10G : 0);
-      sfd_bound = wide_t'(token.lane4 ? 3 * BYTE_10G : 7 * BYTE_10G);
-    end else begin
-      lead = SFD_LEAD_25G + (slewing ? SLEW_LEAD_25G : 0);
-      sfd_bound = wide_t'(token.lane4 ? 3 * BYTE_25G : 7 * BYTE_25G);
-    end
-    sfd_bound = sfd_bound + wide_t'(
-        {ahead_history[SLOT_AGE-1].ns, ahead_history[SLOT_AGE-1].frac}) + wide_t'(lead);
+    word = ahead_history[SLOT_AGE-1+gap];
+    incr = incr_history[SLOT_AGE-1+gap];
+    byte_time = rate_10g ? ((wide_t'(incr) * 5) >> 4) : wide_t'(incr >> 3);
+    start_time = wide_t'({word.ns, word.frac}) + (token.lane4 ? 4 * byte_time : '0);
     opening_bound = wide_t'(opening_history[GATE_AGE-1][token.class_id]) << FRAC_W;
   end
 
-  // No byte of a Qbv frame may reach a closed gate, and its SFD precedes the opening by less than
-  // the rounding to a start position
+  // No byte of a Qbv frame, from /S/ to the end of its gap, may meet a closed gate
   a_gate_release :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       (rel_valid && release_qbv) |-> (release_open && end_bound <= close_bound))
@@ -245,11 +237,8 @@ module ul_txsched_chk
 
   a_gate_opening :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
-      (rel_valid && release_qbv) |-> (opening_bound < sfd_bound))
-  else
-    $error(
-        "ul_txsched: class %0d frame starts too far before its gate opens", $sampled(token.class_id)
-    );
+      (rel_valid && release_qbv) |-> (opening_bound <= start_time))
+  else $error("ul_txsched: class %0d frame starts before its gate opens", $sampled(token.class_id));
 
   // Clock-change hold
   a_hold_no_decision :
