@@ -24,7 +24,8 @@ module tb_txsched;
   localparam int unsigned ENGINE_DELAY = ul_txsched_gcl_pkg::GCL_DELAY;
   localparam longint LEAD_NS = longint'(ul_txsched_gcl_pkg::LEAD_NS);
   localparam longint unsigned INCR_HIGH = 64'd11006111394;
-  localparam int unsigned TOO_LONG_MARGIN_NS = 1;
+  localparam int unsigned TOO_LONG_MARGIN_25G_NS = 4;
+  localparam int unsigned TOO_LONG_MARGIN_10G_NS = 9;
 
   typedef enum int {
     ADJ_STEP,
@@ -430,8 +431,7 @@ module tb_txsched;
         flat_t'(lanes) * byte_time(incr_hist[(word_cycle_value-AHEAD_CYCLES)%HISTORY]);
   endfunction
 
-  // Every byte from the SFD to the end of the gap must lie in one open window, except that the
-  // SFD can precede the opening by the rounding to a start position
+  // Every byte from /S/ to the end of the gap must lie in one open window
   task automatic check_gate_bytes(tb_cpl_t rec, logic lane4, int sfd_cycle, int start_byte,
                                   int end_byte);
     flat_t  first;
@@ -460,12 +460,11 @@ module tb_txsched;
       errors++;
     end
     last_byte = end_byte - 1;
-    first = wire_time(sfd_cycle, lane4 ? 3 : 7) + sfd_allowance();
     gate_at(rec.cls, longint'(first[95:32]), open, start, finish);
     gate_checked++;
     if (!open) begin
-      $error("frame %0d (class %0d): SFD plus its rounding at %0d ns while its gate is closed",
-             rec.id, rec.cls, first[95:32]);
+      $error("frame %0d (class %0d): /S/ at %0d.%0d ns while its gate is closed", rec.id, rec.cls,
+             first[95:32], first[31:0]);
       errors++;
     end
     end_id.push_back(rec.id);
@@ -473,14 +472,6 @@ module tb_txsched;
     end_lanes.push_back(last_byte % 8 + 1);
     end_finish.push_back(finish);
   endtask
-
-  // Largest distance by which an SFD can precede the opening of its window
-  function automatic flat_t sfd_allowance();
-    longint thousandths;
-    thousandths = rate10 ? 2243 : 641;
-    if (slew_used) thousandths += rate10 ? 1500 : 500;
-    return flat_t'((thousandths << 32) / 1000);
-  endfunction
 
   // Check the last byte once time ahead has reached its word
   task automatic check_gate_ends();
@@ -1232,36 +1223,53 @@ module tb_txsched;
     return slew_used ? lead + 13 : lead;
   endfunction
 
+  function automatic longint too_long_margin_ns();
+    return longint'(rate10 ? TOO_LONG_MARGIN_10G_NS : TOO_LONG_MARGIN_25G_NS);
+  endfunction
+
   function automatic logic too_long_for(int c, int bytes);
     flat_t span;
     if (win_always[c]) begin
       return 1'b0;
     end
     span = span_bound(bytes);
-    return longint'(span[95:32]) + longint'(TOO_LONG_MARGIN_NS) > win_close[c] - win_open[c];
+    return longint'(span[95:32]) + too_long_margin_ns() > win_close[c] - win_open[c];
+  endfunction
+
+  // Distance after an opening from which every launch time belongs to a position whose /S/ is at
+  // or after it: one increment and a byte time at 25G, three increments and a byte time at 10G,
+  // at +1000 ppm, and a nanosecond more for each increment while a slew runs
+  function automatic flat_t launch_clear_distance();
+    flat_t distance;
+    distance = flat_t'(INCR_HIGH) * (rate10 ? 3 : 1) + byte_time(INCR_HIGH);
+    if (slew_used) distance += ns_to_flat(rate10 ? 3 : 1);
+    return distance;
   endfunction
 
   // Outcome of a Qbv launch-time frame, or either outcome where the rules leave a margin. The
-  // slot time T lies at most 8 ns before the launch time, and a launch time before an opening
-  // can share its start position with the opening only within the largest position spacing.
+  // slot time T lies at most 8 ns before the launch time. The first position whose /S/ is at or
+  // after an opening owns no launch time less than 1.5 ns (25G) or 3 ns (10G) after it, so a
+  // launch time before that, or before the opening, always completes as GATE.
   function automatic int expect_launch(int c, int bytes, flat_t launch);
     logic   open;
     longint start;
     longint finish;
     flat_t  span;
     flat_t  lead;
-    flat_t  spacing;
+    flat_t  near;
     if (too_long_for(c, bytes)) begin
       return int'(TX_ST_TOO_LONG);
     end
     span = span_bound(bytes);
-    spacing = ns_to_flat(rate10 ? 5 : 2);
     gate_at(c, longint'(launch[95:32]), open, start, finish);
     if (!open) begin
-      gate_at(c, longint'((launch + spacing) >> 32), open, start, finish);
-      return open ? EXPECT_SENT_OR_GATE : int'(TX_ST_GATE);
+      return int'(TX_ST_GATE);
     end
-    lead = ns_to_flat(open_lead_ns(engine_lag));
+    near = rate10 ? ns_to_flat(3) : ns_to_flat(1) + (ns_to_flat(1) >> 1);
+    if (launch < (flat_t'(start) << 32) + near) begin
+      return int'(TX_ST_GATE);
+    end
+    lead = ns_to_flat(open_lead_ns(engine_lag)) + launch_clear_distance();
     if (launch - ns_to_flat(8) + span > (flat_t'(finish) << 32)) begin
       return int'(TX_ST_GATE);
     end
@@ -1798,7 +1806,7 @@ module tb_txsched;
     setup_gates();
     scale = rate10 ? 2 : 1;
     fit_positions = rate10 ? 299 : 399;
-    window = longint'(span_bound(4 * fit_positions) >> 32) + longint'(TOO_LONG_MARGIN_NS);
+    window = longint'(span_bound(4 * fit_positions) >> 32) + too_long_margin_ns();
     if (real_engine) begin
       win_open[5]  = 3000 * scale;
       win_close[5] = 3000 * scale + window;
@@ -1808,7 +1816,7 @@ module tb_txsched;
     exact_lead = 1'b1;
     cfg.launch_enable <= 8'hF0;
     $display("tb_txsched: margin %0d ns, %0d positions fit a %0d ns window exactly",
-             TOO_LONG_MARGIN_NS, fit_positions, window);
+             too_long_margin_ns(), fit_positions, window);
 
     for (int k = 0; k < 8; k++) begin
       longint opening;
@@ -1836,17 +1844,17 @@ module tb_txsched;
       post(5, make_frame(bytes - int'(PLAIN_OVERHEAD), 5, 1'b0, 1'b0, '0, 9200 + k),
            (k % 2 == 0 || real_engine) ? int'(TX_ST_OK) : int'(TX_ST_TOO_LONG));
 
-      // Launch-time frames of class 6 at its next opening, a fraction after it, or one start
-      // position before it
+      // Launch-time frames of class 6 at its next opening, a fraction after it, one start
+      // position before it, or far enough after it that /S/ cannot precede it
       opening6 = opening - win_open[5] + win_open[6] + gate_cycle;
       case (k % 4)
         0: launch = flat_t'(opening6) << 32;
         1: launch = (flat_t'(opening6) << 32) + flat_t'(32'hC000_0000);
-        2: launch = (flat_t'(opening6) << 32) + ns_to_flat(1);
+        2: launch = (flat_t'(opening6) << 32) + launch_clear_distance();
         default: launch = (flat_t'(opening6) << 32) - ns_to_flat(rate10 ? 5 : 2);
       endcase
       post(6, make_frame(64 + 32 * k, 6, 1'b0, 1'b1, launch, 9300 + k),
-           (k % 4 == 3) ? int'(TX_ST_GATE) : int'(TX_ST_OK));
+           (k % 4 == 2) ? int'(TX_ST_OK) : int'(TX_ST_GATE));
 
       // A frame that fits must go in this window
       while (now_ahead() < (flat_t'(opening + window + 100) << 32)) begin

@@ -30,6 +30,12 @@ module tb_txsched_gcl;
   localparam int CATCH_UP = 400;
   localparam longint CATCH_UP_NS = 2_000;
 
+  // Shortest executed entry and cycle that a commit accepts, and the cycle of the refusal event
+  // after the engine sees the commit: the check takes 272 cycles and the event is registered
+  localparam longint MIN_ENTRY = longint'(ul_txsched_gcl_pkg::GCL_MIN_ENTRY_NS);
+  localparam longint MIN_CYCLE = longint'(ul_txsched_gcl_pkg::GCL_MIN_CYCLE_NS);
+  localparam int REFUSE_MAX = 273;
+
   typedef struct {
     bit         admin;
     logic [7:0] admin_gates;
@@ -115,6 +121,14 @@ module tb_txsched_gcl;
   longint                 swap_time;
   bit                     instant_closes = 1'b1;
   longint                 restart_floor;
+
+  // Refusal of a list the engine cannot follow
+  bit                     refusal_due;
+  int                     refusal_deadline;
+  int                     refusal_start;
+  bit                     queued_refused;
+  int                     refusals;
+  int                     refusal_latest;
 
   // Gates while no list runs
   logic            [ 7:0] admin_seen_model;
@@ -379,13 +393,20 @@ module tb_txsched_gcl;
       if (sum < ep.cycle) ep.n_exec = i + 1;
       sum = sum + longint'(admin_interval_list[i]);
     end
-    ep.calm = (ep.cycle >= 16);
-    for (int i = 0; i < ep.n_exec; i++) begin
-      if (((i == ep.n_exec - 1) ? ep.cycle : ep.start[i+1]) - ep.start[i] < 6) ep.calm = 1'b0;
-    end
+    ep.calm = !list_refused(ep);
     ep.has_final = 1'b0;
     ep.t_end = NEVER;
     return ep;
+  endfunction
+
+  // A list is refused when an executed entry, the last one taken up to the cycle end, or the
+  // cycle itself is shorter than the engine can follow
+  function automatic bit list_refused(epoch_t ep);
+    if (ep.cycle < MIN_CYCLE) return 1'b1;
+    for (int i = 0; i < ep.n_exec; i++) begin
+      if (((i == ep.n_exec - 1) ? ep.cycle : ep.start[i+1]) - ep.start[i] < MIN_ENTRY) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // Whether the cycle that a change ends leaves every entry long enough to follow
@@ -393,9 +414,9 @@ module tb_txsched_gcl;
     longint cycle_start;
     int entry;
     if (epochs[e].admin || !epochs[e].has_final) return 1'b1;
-    if (epochs[e].t_end - epochs[e].final_start < 16) return 1'b0;
+    if (epochs[e].t_end - epochs[e].final_start < MIN_CYCLE) return 1'b0;
     locate(e, epochs[e].t_end - 1, cycle_start, entry);
-    if (epochs[e].t_end - epochs[e].final_start < epochs[e].cycle && epochs[e].t_end - (cycle_start + epochs[e].start[entry]) < 6)
+    if (epochs[e].t_end - epochs[e].final_start < epochs[e].cycle && epochs[e].t_end - (cycle_start + epochs[e].start[entry]) < MIN_ENTRY)
       return 1'b0;
     return 1'b1;
   endfunction
@@ -410,6 +431,7 @@ module tb_txsched_gcl;
   // Drop the pending epoch and reopen the list in force
   function automatic void model_drop_pending();
     if (queued) begin
+      queued_refused = 1'b0;
       void'(epochs.pop_back());
       epochs[epochs.size()-1].t_end = NEVER;
       epochs[epochs.size()-1].has_final = 1'b0;
@@ -422,6 +444,7 @@ module tb_txsched_gcl;
       epochs[epochs.size()-1].t_end = NEVER;
       epochs[epochs.size()-1].has_final = 1'b0;
       pending = 1'b0;
+      refusal_due = 1'b0;
     end
     model_version++;
   endfunction
@@ -448,6 +471,9 @@ module tb_txsched_gcl;
     end
     epochs.push_back(ep);
     pending = 1'b1;
+    refusal_due = !ep.calm;
+    refusal_start = cycle_count;
+    refusal_deadline = cycle_count + REFUSE_MAX;
     model_version++;
   endfunction
 
@@ -471,6 +497,7 @@ module tb_txsched_gcl;
     epochs[last].final_start = final_start_for(last, queued_time, from);
     epochs.push_back(ep);
     queued = 1'b1;
+    queued_refused = !ep.calm;
     model_version++;
   endfunction
 
@@ -552,7 +579,9 @@ module tb_txsched_gcl;
                     || pending_time <= ahead_ns + LEAD)) begin
       pending = 1'b0;
     end
-    restart_floor = ahead_ns + LEAD + 256;
+    // A catch-up that meets a cycle end leaves the rest of the cycle unloaded, which moves the
+    // opening up to that cycle start, less than 1 us after the re-derivation's target
+    restart_floor = ahead_ns + LEAD + 256 + 1000;
     keep = pending ? epochs.size() - 2 : epochs.size() - 1;
     for (int e = 0; e < keep; e++) void'(epochs.pop_front());
     epochs[0].t_start = PAST;
@@ -569,13 +598,46 @@ module tb_txsched_gcl;
       previous = hist_ns[(cycle_count-1)%HISTORY];
       if (previous >= swap_time) swap_time = PAST;
       if (pending && previous + LEAD >= pending_time) begin
-        if (queued) build_cycle = cycle_count;
+        if (queued) begin
+          build_cycle = cycle_count;
+          // The check of a waiting commit starts in the cycle after the swap
+          refusal_due = queued_refused;
+          refusal_start = cycle_count + 1;
+          refusal_deadline = cycle_count + 1 + REFUSE_MAX;
+          queued_refused = 1'b0;
+        end
         if (previous < pending_time) swap_time = pending_time;
         pending = queued;
         pending_time = queued_time;
         pending_ref = queued_ref;
         queued = 1'b0;
         model_version++;
+      end
+      if (cfg.ev_gcl_refused) begin
+        if (!refusal_due) begin
+          report_error("refusal of a list that the model accepts");
+        end else if (cycle_count - refusal_start != REFUSE_MAX) begin
+          report_error($sformatf(
+                       "list refused %0d cycles after its commit instead of %0d",
+                       cycle_count - refusal_start,
+                       REFUSE_MAX
+                       ));
+          model_drop_pending();
+        end else begin
+          refusals++;
+          if (cycle_count - refusal_start > refusal_latest) begin
+            refusal_latest = cycle_count - refusal_start;
+          end
+          $display("%s: list refused %0d cycles after its commit", test_name,
+                   cycle_count - refusal_start);
+          model_drop_pending();
+          // Reports in flight still cap closes at the reference time of the refused change
+          last_change_cycle = cycle_count;
+        end
+      end else if (refusal_due && cycle_count > refusal_deadline) begin
+        report_error($sformatf(
+                     "no refusal %0d cycles after the commit of a list too short", REFUSE_MAX));
+        refusal_due = 1'b0;
       end
       if (cfg.gcl_admin_gates != admin_seen_model) begin
         model_admin_gates(cfg.gcl_admin_gates, longint'(ahead_flat.ns));
@@ -886,7 +948,7 @@ module tb_txsched_gcl;
             1, int'(2 * average < 64'd2_000_000_000 ? 2 * average : 64'd2_000_000_000));
       endcase
       if (value == 0 && !zero_entries) value = 1;
-      if (value < 6 && !short_entries) value = 6 + $urandom_range(0, 20);
+      if (value < MIN_ENTRY && !short_entries) value = MIN_ENTRY + $urandom_range(0, 20);
       admin_interval_list[i] = 32'(value);
     end
     cfg.gcl_admin_base     <= '{sec: SEC_W'(admin_base_sec), ns: NS_W'(admin_base_ns), frac: '0};
@@ -1189,15 +1251,60 @@ module tb_txsched_gcl;
     step(999_990_000);
     wait_cycles(2_000);
 
+    // Lists at and just past the bounds the engine can follow, each refused or taken
     $display("%s: one nanosecond cycle with zero-length entries", test_name);
     load_fixed(1, ahead_ns - 123_456_789, 3, '{8'h0F, 8'hF0, 8'h3C}, '{0, 0, 5});
-    commit();
-    wait_until_ns(pending_time + 3_000);
+    commit_expecting(1'b1);
 
-    $display("%s: zero-length closing entries inside a window", test_name);
+    $display("%s: zero-length closing entry inside a window", test_name);
     load_fixed(10_000, ahead_ns + 5_000, 4, '{8'hFF, 8'h00, 8'hFF, 8'h7E},
                '{3_000, 0, 4_000, 3_000});
+    commit_expecting(1'b1);
+
+    $display("%s: run of zero-length entries", test_name);
+    load_fixed(10_000, ahead_ns + 5_000, 5, '{8'hFF, 8'h00, 8'h0F, 8'hFF, 8'h7E},
+               '{3_000, 0, 0, 4_000, 3_000});
+    commit_expecting(1'b1);
+
+    $display("%s: entry one nanosecond shorter than the bound", test_name);
+    load_fixed(1_000, ahead_ns + 5_000, 3, '{8'hF0, 8'h0F, 8'hFF}, '{400, MIN_ENTRY - 1, 1_000});
+    commit_expecting(1'b1);
+
+    $display("%s: cycle one nanosecond shorter than the bound", test_name);
+    load_fixed(MIN_CYCLE - 1, ahead_ns + 5_000, 1, '{8'h5A}, '{MIN_CYCLE - 1});
+    commit_expecting(1'b1);
+
+    $display("%s: last executed entry cut to one nanosecond below the bound", test_name);
+    load_fixed(2 * (MIN_ENTRY + 4) + MIN_ENTRY - 1, ahead_ns + 5_000, 4,
+               '{8'hF0, 8'h0F, 8'hFF, 8'h00}, '{MIN_ENTRY + 4, MIN_ENTRY + 4, 100, 0});
+    commit_expecting(1'b1);
+
+    $display("%s: a refused list replaces a pending change", test_name);
+    load_fixed(50_000, ahead_ns + 200_000, 2, '{8'hFF, 8'h0F}, '{20_000, 30_000});
     commit();
+    wait_cycles(600);
+    check_status(1'b1, 1'b1);
+    load_fixed(50_000, ahead_ns + 200_000, 2, '{8'hFF, 8'h0F}, '{MIN_ENTRY - 1, 30_000});
+    commit_expecting(1'b1);
+    check_status(1'b0, 1'b1);
+
+    $display("%s: shortest entries and cycle that are taken", test_name);
+    load_fixed(MIN_CYCLE, ahead_ns + 6_000, 2, '{8'hC3, 8'h3C}, '{MIN_ENTRY, 64});
+    commit_expecting(1'b0);
+    wait_until_ns(pending_time + 3_000);
+    load_fixed(3 * MIN_ENTRY, ahead_ns + 6_000, 4, '{8'h81, 8'h42, 8'h24, 8'h18},
+               '{MIN_ENTRY, MIN_ENTRY, MIN_ENTRY, 0});
+    commit_expecting(1'b0);
+    wait_until_ns(pending_time + 3_000);
+
+    $display("%s: zero-length last entry held to the cycle end", test_name);
+    load_fixed(10_000, ahead_ns + 5_000, 2, '{8'h0F, 8'hF0}, '{5_000, 0});
+    commit_expecting(1'b0);
+    wait_until_ns(pending_time + 25_000);
+
+    $display("%s: zero-length entries after the cycle end are not executed", test_name);
+    load_fixed(10_000, ahead_ns + 5_000, 4, '{8'hFF, 8'h3C, 8'h00, 8'h00}, '{6_000, 4_000, 0, 0});
+    commit_expecting(1'b0);
     wait_until_ns(pending_time + 40_000);
 
     $display("%s: base time at the last accepted second, then cancelled", test_name);
@@ -1210,6 +1317,22 @@ module tb_txsched_gcl;
     wait_cycles(4);
     check_status(1'b0, 1'b1);
     wait_cycles(1_000);
+  endtask
+
+  // Commit and wait until the refusal is due, checking whether it came
+  task automatic commit_expecting(bit refused);
+    int refusals_before;
+    refusals_before = refusals;
+    commit();
+    wait_cycles(REFUSE_MAX + 8);
+    if ((refusals != refusals_before) != refused) begin
+      report_error($sformatf(
+                   "list %s, expected it %s",
+                   (refusals != refusals_before) ? "refused" : "taken",
+                   refused ? "refused" : "taken"
+                   ));
+    end
+    if (refused) check_status(1'b0, 1'b1);
   endtask
 
   // Cycle start of the list in force at or before t
@@ -1364,6 +1487,34 @@ module tb_txsched_gcl;
     end
   endtask
 
+  // Steps into a list of the shortest entries, where the catch-up takes longest
+  task automatic run_settle_short();
+    logic [7:0] gates[$];
+    longint intervals[$];
+    exact_after_settle = 1'b1;
+    for (int i = 0; i < 128; i++) begin
+      gates.push_back(8'($urandom));
+      intervals.push_back(MIN_ENTRY);
+    end
+    $display("%s: 128 entries of %0d ns", test_name, MIN_ENTRY);
+    load_fixed(128 * MIN_ENTRY, ahead_ns + 6_000, 128, gates, intervals);
+    commit();
+    wait_until_ns(pending_time + 20_000);
+    for (int round = 0; round < rounds; round++) begin
+      case (round % 3)
+        0: incr_units = incr_for_ppm(1000);
+        1: incr_units = incr_for_ppm(-1000);
+        default: incr_units = incr_for_ppm(0);
+      endcase
+      step(($urandom_range(0, 1) ? 1 : -1) * longint'($urandom_range(1, 5_000_000)));
+      wait_cycles(SETTLE_MAX);
+      if (settling) report_error("still settling after the bound");
+      wait_cycles($urandom_range(200, 1_500));
+    end
+    $display("%s: longest settling %0d cycles against the bound of %0d", test_name, settle_longest,
+             SETTLE_MAX);
+  endtask
+
   initial begin
     if (!$value$plusargs("test_name=%s", test_name)) test_name = "txsched_gcl";
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "basic";
@@ -1407,6 +1558,10 @@ module tb_txsched_gcl;
     for (int c = 0; c < NUM_CLASSES; c++) promised[c] = PAST;
     swap_time = PAST;
     restart_floor = PAST;
+    refusal_due = 1'b0;
+    queued_refused = 1'b0;
+    refusals = 0;
+    refusal_latest = 0;
     checks_opening = 0;
     model_version = 0;
     epochs.delete();
@@ -1443,17 +1598,18 @@ module tb_txsched_gcl;
     check_status(1'b0, 1'b0);
 
     case (scenario)
-      "basic":     run_basic();
-      "extension": run_extension();
-      "cancel":    run_cancel();
-      "steps":     run_steps();
-      "random":    run_random();
-      "limits":    run_limits();
-      "straddle":  run_straddle();
-      "nolist":    run_nolist();
-      "window":    run_pending_window();
-      "settle":    run_settle();
-      default:     report_error($sformatf("unknown scenario %s", scenario));
+      "basic":        run_basic();
+      "extension":    run_extension();
+      "cancel":       run_cancel();
+      "steps":        run_steps();
+      "random":       run_random();
+      "limits":       run_limits();
+      "straddle":     run_straddle();
+      "nolist":       run_nolist();
+      "window":       run_pending_window();
+      "settle":       run_settle();
+      "settle_short": run_settle_short();
+      default:        report_error($sformatf("unknown scenario %s", scenario));
     endcase
     wait_cycles(200);
 
@@ -1461,6 +1617,9 @@ module tb_txsched_gcl;
              test_name, checks_open, checks_safe, checks_exact, oper_reads);
     $display("%s: %0d exact openings", test_name, checks_opening);
     $display("%s: longest settling %0d cycles", test_name, settle_longest);
+    $display("%s: %0d lists refused, the latest %0d cycles after its commit", test_name, refusals,
+             refusal_latest);
+    if (refusal_due) report_error("a refusal was still due at the end");
     if (checks_safe == 0) report_error("no open gate was checked");
     if (exact_checks && checks_exact == 0) report_error("no exact check ran");
     if (errors == 0) begin
