@@ -14,6 +14,7 @@ proofs=(
   "kara16 gcm/gcm_kara16.sby 1200"
   "pn secy_rx/pn.sby 600"
   "gate gate/gate.sby 1800"
+  "gate10 gate/gate_10g.sby 1800"
 )
 
 failed=()

@@ -1,7 +1,8 @@
-# No frame byte from the end of its position's launch times crosses a gate, against any engine
-# that keeps its promise.
-# k-induction at depth 14 covers the 11 cycles from an engine report to the verdict. Class 0 stands
-# for every class, because the check runs one loop body per class.
+# No frame byte from /S/ to the end of its gap crosses a gate, against any engine that keeps its
+# promise, at 25 Gb/s. gate_10g.sby runs the same proof at 10 Gb/s over every word phase.
+# k-induction at depth 14 covers the 11 cycles from an engine report to the verdict and the cycle
+# back to the previous word. Class 0 stands for every class, because the check runs one loop body
+# per class.
 
 [options]
 mode prove

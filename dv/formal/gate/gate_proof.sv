@@ -2,7 +2,9 @@
 
 module gate_proof
   import ul_pkg::*;
-(
+#(
+    parameter bit RATE_10G = 1'b0
+) (
     input logic                   clk,
     input logic [     INCR_W-1:0] step,
     input logic [NUM_CLASSES-1:0] gate_open,
@@ -19,9 +21,11 @@ module gate_proof
   localparam int unsigned AGES = 9;
   localparam int unsigned LENGTH_W = 16;
 
-  // Ages of the samples a verdict in this cycle uses
+  // Ages of the samples a verdict in this cycle uses, and the first age at which it is checked
   localparam int unsigned GATE_AGE = 9;
   localparam int unsigned SLOT_AGE = 6;
+  localparam logic [3:0] CHECK_AGE = 4'd12;
+  localparam logic [2:0] WORD_PHASE_AHEAD = 3'(AHEAD_CYCLES % PHASE10_MOD);
 
   // Increments from -1000 ppm with a backward slew to +1000 ppm with a forward slew
   localparam logic [INCR_W-1:0] STEP_MIN = INCR_W'(64'd6548591452);
@@ -38,14 +42,22 @@ module gate_proof
 
   logic       [            3:0] age = '0;
   logic                         rst_n;
+  logic                         rate_10g;
+  logic       [            2:0] phase;
   flat_time_t                   ahead;
   flat_time_t                   ahead_history  [       AGES];
   logic       [       AGES-1:0] open_history;
   logic       [  FLAT_NS_W-1:0] close_history  [       AGES];
   logic       [  FLAT_NS_W-1:0] opening_history[       AGES];
   logic       [    DELTA_W-1:0] threshold_last;
-  logic       [    DELTA_W-1:0] off_mid_last;
-  logic       [    DELTA_W-1:0] off_hi_last;
+
+  // Time ahead and increment of the last valid word before each sample
+  logic                         word;
+  flat_time_t                   word_ahead;
+  logic       [     INCR_W-1:0] word_incr;
+  logic       [       AGES-1:0] word_history;
+  flat_time_t                   prior_history  [       AGES];
+  logic       [     INCR_W-1:0] prior_incr     [       AGES];
   logic       [     FRAC_W-1:0] slot_frac;
   logic       [FLAT_NS_W/2-1:0] slot_ns_low;
   logic       [FLAT_NS_W/2-1:0] slot_ns_high;
@@ -54,6 +66,7 @@ module gate_proof
   logic       [    DELTA_W-1:0] off_lo;
   logic       [    DELTA_W-1:0] off_mid;
   logic       [    DELTA_W-1:0] off_hi;
+  logic       [    DELTA_W-1:0] off_start4;
   logic       [NUM_CLASSES-1:0] fit4;
   logic       [NUM_CLASSES-1:0] fit0;
   logic       [NUM_CLASSES-1:0] too_long;
@@ -63,8 +76,9 @@ module gate_proof
   logic       [     WIDE_W-1:0] gate_close;
   logic       [     WIDE_W-1:0] gate_opening;
   logic       [     WIDE_W-1:0] slot_time;
-  logic       [     WIDE_W-1:0] end4;
-  logic       [     WIDE_W-1:0] end0;
+  logic       [     WIDE_W-1:0] start4;
+  logic       [     WIDE_W-1:0] start0;
+  logic       [     WIDE_W-1:0] prior_byte;
   logic       [     WIDE_W-1:0] closed_time;
   logic                         expected_fit4;
   logic                         expected_fit0;
@@ -82,6 +96,29 @@ module gate_proof
     closed_ns <= closed_ns;
   end
 
+  // Each job fixes the link rate, and the word phase counts modulo 5 from a free start
+  assign rate_10g = RATE_10G;
+
+  always_ff @(posedge clk) begin
+    phase <= (phase == 3'(PHASE10_MOD - 1)) ? '0 : phase + 1'b1;
+  end
+
+  // A sample of time ahead belongs to the word at the pins AHEAD_CYCLES later, which is valid in
+  // phases 0 and 2 at 10 Gb/s and always at 25 Gb/s
+  always_comb begin
+    logic [3:0] sum;
+    sum = 4'(phase) + 4'(WORD_PHASE_AHEAD);
+    if (sum >= 4'(PHASE10_MOD)) sum = sum - 4'(PHASE10_MOD);
+    word = !rate_10g || (sum == 4'd0) || (sum == 4'd2);
+  end
+
+  always_ff @(posedge clk) begin
+    if (word) begin
+      word_ahead <= ahead;
+      word_incr  <= step;
+    end
+  end
+
   // Time ahead moves forward by a bounded increment every cycle
   always_ff @(posedge clk) begin
     {ahead.ns, ahead.frac} <= {ahead.ns, ahead.frac} + (FLAT_NS_W + FRAC_W)'(step);
@@ -89,6 +126,7 @@ module gate_proof
 
   always_comb begin
     assume (step >= STEP_MIN && step <= STEP_MAX);
+    assume (phase < 3'(PHASE10_MOD));
     assume (ahead.ns[FLAT_NS_W-1:FLAT_NS_W-2] == '0);
     for (int c = 0; c < NUM_CLASSES; c++) begin
       assume (threshold[c] >= BIAS && threshold[c] - BIAS <= SPAN_LIMIT);
@@ -106,10 +144,10 @@ module gate_proof
       .clk           (clk),
       .rst_n         (rst_n),
       .clear         (1'b0),
-      .rate_10g      (1'b0),
+      .rate_10g      (rate_10g),
       .ahead_flat    (ahead),
       .ahead_incr    (step),
-      .phase         (3'd0),
+      .phase         (phase),
       .slot_frac     (slot_frac),
       .slot_ns_low   (slot_ns_low),
       .slot_ns_high  (slot_ns_high),
@@ -117,7 +155,8 @@ module gate_proof
       .slot_valid    (slot_valid),
       .off_lo        (off_lo),
       .off_mid       (off_mid),
-      .off_hi        (off_hi)
+      .off_hi        (off_hi),
+      .off_start4    (off_start4)
   );
 
   ul_txsched_gate #(
@@ -128,6 +167,7 @@ module gate_proof
       .clk        (clk),
       .rst_n      (rst_n),
       .clear      (1'b0),
+      .rate_10g   (rate_10g),
       .gate_open  (gate_open),
       .open_ns    (open_ns),
       .close_ns   (close_ns),
@@ -138,8 +178,7 @@ module gate_proof
       .slot_ns_low(slot_ns_low[DELTA_NS_W+1:0]),
       .threshold  (threshold),
       .length_ns  (length_ns),
-      .off_mid    (off_mid),
-      .off_hi     (off_hi),
+      .off_start4 (off_start4),
       .fit4       (fit4),
       .fit0       (fit0),
       .too_long   (too_long),
@@ -153,46 +192,56 @@ module gate_proof
     close_history[0]   <= close_ns[watched];
     opening_history[0] <= open_ns[watched];
     threshold_last     <= threshold[watched];
-    off_mid_last       <= off_mid;
-    off_hi_last        <= off_hi;
+    word_history[0]    <= word;
+    prior_history[0]   <= word_ahead;
+    prior_incr[0]      <= word_incr;
     for (int a = 1; a < AGES; a++) begin
       ahead_history[a] <= ahead_history[a-1];
       open_history[a] <= open_history[a-1];
       close_history[a] <= close_history[a-1];
       opening_history[a] <= opening_history[a-1];
+      word_history[a] <= word_history[a-1];
+      prior_history[a] <= prior_history[a-1];
+      prior_incr[a] <= prior_incr[a-1];
     end
   end
 
-  // Frame end and the ends of the launch times of both positions from the slot time, and the
-  // window reported three cycles earlier
+  // Frame end and the /S/ times of both positions from the slot time, and the window reported
+  // three cycles earlier. The lane-4 /S/ lies in lane 4 of the previous valid word.
   always_comb begin
     slot_time = {1'b0, ahead_history[SLOT_AGE-1].ns, ahead_history[SLOT_AGE-1].frac} -
         WIDE_W'(BIAS);
     frame_end = slot_time + WIDE_W'(threshold_last);
-    end4 = slot_time + WIDE_W'(off_mid_last);
-    end0 = slot_time + WIDE_W'(off_hi_last);
+    if (rate_10g) begin
+      prior_byte = WIDE_W'((WIDE_W'(prior_incr[SLOT_AGE-1]) * 5) >> 4);
+    end else begin
+      prior_byte = WIDE_W'(prior_incr[SLOT_AGE-1] >> 3);
+    end
+    start0 = {1'b0, ahead_history[SLOT_AGE-1].ns, ahead_history[SLOT_AGE-1].frac};
+    start4 = {1'b0, prior_history[SLOT_AGE-1].ns, prior_history[SLOT_AGE-1].frac} + 4 * prior_byte;
     gate_close = {1'b0, close_history[GATE_AGE-1], 32'h0};
     gate_opening = {1'b0, opening_history[GATE_AGE-1], 32'h0};
     closed_time = {1'b0, closed_ns, 32'h0};
-    expected_fit4 = open_history[GATE_AGE-1] && gate_opening < end4 && frame_end <= gate_close;
-    expected_fit0 = open_history[GATE_AGE-1] && gate_opening < end0 && frame_end <= gate_close;
+    expected_fit4 = open_history[GATE_AGE-1] && gate_opening <= start4 && frame_end <= gate_close;
+    expected_fit0 = open_history[GATE_AGE-1] && gate_opening <= start0 && frame_end <= gate_close;
   end
 
-  // The verdicts are exactly the rule of the specification
+  // The verdicts of a slot with a valid word are exactly the rule of the specification
   a_fit4_rule :
-  assert property (@(posedge clk) age < 4'd10 || fit4[watched] == expected_fit4);
+  assert property (@(posedge clk) age < CHECK_AGE || !word_history[SLOT_AGE-1] ||
+      fit4[watched] == expected_fit4);
 
   a_fit0_rule :
-  assert property (@(posedge clk) age < 4'd10 || fit0[watched] == expected_fit0);
+  assert property (@(posedge clk) age < CHECK_AGE || !word_history[SLOT_AGE-1] ||
+      fit0[watched] == expected_fit0);
 
-  // No closed nanosecond overlaps the span from the end of the position's launch times to the
-  // frame end
+  // No closed nanosecond overlaps the span from /S/ to the frame end
   a_no_byte_closed4 :
-  assert property (@(posedge clk) age < 4'd10 ||
-      !(fit4[watched] && closed_time + (WIDE_W'(1) << FRAC_W) > end4 && closed_time < frame_end));
+  assert property (@(posedge clk) age < CHECK_AGE || !word_history[SLOT_AGE-1] ||
+      !(fit4[watched] && closed_time + (WIDE_W'(1) << FRAC_W) > start4 && closed_time < frame_end));
 
   a_no_byte_closed0 :
-  assert property (@(posedge clk) age < 4'd10 ||
-      !(fit0[watched] && closed_time + (WIDE_W'(1) << FRAC_W) > end0 && closed_time < frame_end));
+  assert property (@(posedge clk) age < CHECK_AGE || !word_history[SLOT_AGE-1] ||
+      !(fit0[watched] && closed_time + (WIDE_W'(1) << FRAC_W) > start0 && closed_time < frame_end));
 
 endmodule
