@@ -291,7 +291,7 @@ The gate check against absolute window times, the gate lead, the exact error ret
    * - U3
      - In ``step_pending_launch_10g`` the retirement rule and the clock-change rule gave different cycles for the LATE completions, the fall of ``settling`` was only bounded, and the completion-queue depth was given nowhere.
      - Serious
-     - One list of every condition that blocks a decision, with exact cycles and the 16-entry completion queue. Outcomes of Qbv classes in the first 393 cycles after a step while a list runs are not exact, and no test depends on them. The fifth review (V1) raises the 393 cycles.
+     - One list of every condition that blocks a decision, with exact cycles and the 16-entry completion queue. Outcomes of Qbv classes in the first 393 cycles after a step while a list runs are not exact, and no test depends on them. The fifth review (V1) keeps the 393 cycles.
      - Top tests ``step_pending_launch`` and ``step_pending_launch_10g``.
    * - U4
      - A zero-length entry that closes a class did not split its window under the whole-nanosecond definition, while the engine split it, so window_max said 600 ns where the engine reported 300 ns windows, and a 10 Gb/s frame of 501 ns was neither refused nor sent.
@@ -336,8 +336,8 @@ The gate opening against the /S/ time, the too-long margin, the shortest entry a
    * - V1
      - 128 entries of 8 ns, which the new bounds accept, and a forward step that leaves the lead time 767 ns after a cycle boundary. The engine restarts 951 ns behind and gains under 3 ns an entry, so it is still 571 ns behind when the catch-up stopped after 264 cycles. A launch time 10 ns into the class's window about 500 cycles after the step completed as GATE.
      - Serious
-     - ``settling`` stays high until the engine has caught up, and the catch-up limit is raised to 2,400 cycles. The specification gives the fall of ``settling`` as at most 760 cycles after the step without a forward slew and 2,520 cycles with one, and the time in which Qbv outcomes after a step are not exact as 770 and 2,530 cycles.
-     - Unit test ``txsched_gcl_settle_short`` (128 entries of 8 ns, steps at -1000, 0 and +1000 ppm, exact checks from the fall of ``settling``); bound assertion ``a_settle_bounded``.
+     - The engine does not walk the whole list. It takes a cycle start as soon as the lead time reaches it and leaves the rest of that cycle unloaded, which the draft did not say. A model of that pace gives at most 272 cycles of catch-up for 128 entries of 8 ns at +1000 ppm with a forward slew, so ``settling`` still falls within 384 cycles. The catch-up limit is raised from 264 to 320 cycles so that ``settling`` lasts until the engine has caught up, and the specification states the unloaded entries and the later opening that they give.
+     - Unit test ``txsched_gcl_settle_short`` (128 entries of 8 ns, steps at -1000, 0 and +1000 ppm, exact checks from the fall of ``settling``); bound assertion ``a_settle_bounded`` (384 cycles).
    * - V2
      - A commit of a list that is refused, met by an admin write at w + 100 or by a second commit at w + 50, or made while no list runs and an admin gate is open. The refusal cycle was given only as a bound, so CANCELLED or ERROR, the ERROR of a replaced list and the close of the open admin gate after the refusal were undefined.
      - Minor

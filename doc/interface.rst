@@ -1175,7 +1175,7 @@ A write of 1 to GCL_COMMIT takes the admin values (base time, cycle time, extens
 
 The block first copies the admin list into the pending list and computes its gate timing, which takes at most 270 cycles. When the admin base time is before R, a sequential unit then finds T by restoring division of R minus the base time by the cycle time. The list in force keeps controlling the gates during both steps. T becomes known at most 420 cycles after cycle w + 2, so well before it is reached.
 
-While it computes the gate timing the block checks the list against the bounds of "Cycles and entries". The check of every commit ends in cycle w + 274, 272 cycles after the engine sees the commit, whatever the length of the list. A list that breaks the bounds is refused in that cycle. The change is dropped, GCL_STATUS.PENDING clears from cycle w + 275, GCL_STATUS.ERROR is set in cycle w + 276 and IRQ_SYS_CAUSE[2] in cycle w + 277. The write response of the commit is OKAY, because the refusal comes later. Until the refusal the change counts as pending and not locked, so an admin write that completes in cycle w + 272 or earlier cancels it (CANCELLED, no ERROR), and a commit that completes in cycle w + 272 or earlier replaces it (no ERROR for the replaced list). After the refusal the gates, their closes and the gates while no list runs are as they would be without the commit, except that a change which the commit replaced stays replaced, so no change is pending. A commit that waits for a locked change is checked from the cycle after the swap, and its check ends 272 cycles later. The list that the swap made operational keeps running if it is refused.
+While it computes the gate timing the block checks the list against the bounds of "Cycles and entries". The check of every commit ends in cycle w + 274, 272 cycles after the engine sees the commit, whatever the length of the list. A list that breaks the bounds is refused in that cycle. The change is dropped, GCL_STATUS.PENDING clears from cycle w + 275, GCL_STATUS.ERROR is set in cycle w + 276 and IRQ_SYS_CAUSE[2] in cycle w + 277. The write response of the commit is OKAY, because the refusal comes later. Until the refusal the change counts as pending and not locked, so an admin write that completes in cycle w + 272 or earlier cancels it (CANCELLED, no ERROR), and a commit that completes in cycle w + 272 or earlier replaces it (no ERROR for the replaced list). From the reports of cycle w + 283, GCL_DELAY + 2 cycles after the refusal, at the latest, the gates, their closes and the gates while no list runs are as they would be without the commit, except that a change which the commit replaced stays replaced, so no change is pending. A commit that waits for a locked change is checked from the cycle after the swap, and its check ends 272 cycles later. The list that the swap made operational keeps running if it is refused.
 
 The cycle of the old list in which the change falls ends at T. The block makes the comparison T <= S + C + X, where S is the start of a cycle and C and X are the old list's cycle time and cycle-time extension (the GCL_ADMIN_EXT_NS value committed with the old list). It makes it first for the cycle in progress at the lead time when T becomes known and then at the start of every later cycle. The first cycle for which it holds ends at T instead of S + C. When T is before S + C the cycle is cut at T. When T is after S + C the last executed entry holds its gates until T, so the cycle is extended. The outcome does not depend on the exact moment T becomes known when C + X is below 2.9 us, or when no cycle that starts within 420 cycles after the commit satisfies the comparison.
 
@@ -1220,7 +1220,7 @@ The close is the end of the current entry plus the time that the gate stays open
 The opening is the start of the first entry of the run of executed entries in which the gate of the class is open. The engine follows the entries in the order it executes them, so a run continues across a cycle start and across a list change at T, also when the old list's last cycle was cut or extended. In three cases the engine reports a later opening than the list gives, which is safe because it only shortens the window:
 
 - The first list after a time in which no list ran opens its windows no earlier than its change time T.
-- After a re-derivation (see "Clock steps") every window opens no earlier than the cycle boundary at which the engine restarts.
+- After a re-derivation (see "Clock steps") every window opens no earlier than the cycle boundary at which the engine restarts. A cycle start that the engine takes while entries of the ending cycle are still unloaded breaks every run of open entries, so a window open across it opens at that cycle start. Such a cycle start lies less than 1 us after the lead time plus 256 ns of the re-derivation, and the later opening lasts until the window closes, also after ``settling`` has fallen.
 - While no list runs, a window opens as given in "Gates while no list runs".
 
 For every list that a commit accepts (see "Cycles and entries"), the flag, opening and close of cycle t are those of the entry in force at the lead time of cycle t - GCL_DELAY, exactly. The bound checker asserts that the engine takes every entry end and cycle start in the first cycle that the lead time reaches it unless one of the exceptions below applies. The exceptions to the fixed delay are the following:
@@ -1229,14 +1229,14 @@ For every list that a commit accepts (see "Cycles and entries"), the flag, openi
 - After a cancel or replace of a change whose time was known, which the engine sees in cycle w + 2, every gate reads closed in the reports of cycles w + 3 to w + 7.
 - A cycle start that falls within four cycles after such a cancel or replace, after the change time becomes known, or after a re-derivation, is made up to four cycles late. LEAD_NS includes these four cycles, so a late cycle start changes no decision unless a slew runs.
 
-The longest window given to the release logic is that of the operational list while no change is pending, and all ones while no list runs or for a class that is always open. While a change is pending it is, for each class, the larger of the longest windows of the operational and the pending list, and all ones if either list keeps the class always open. From the cycle after a commit reaches the engine until the pending list's gate timing is computed, and while a commit waits for a locked change, it is all ones. No frame that fits the new list is therefore refused before the change. The value takes the new list's alone one cycle after the swap.
+The longest window given to the release logic is that of the operational list while no change is pending, and all ones while no list runs or for a class that is always open. While a change is pending it is, for each class, the larger of the longest windows of the operational and the pending list, and all ones if either list keeps the class always open. From the cycle after a commit reaches the engine until the pending list's gate timing is computed, or until the refusal of a list that breaks the bounds, and while a commit waits for a locked change, it is all ones. No frame that fits the new list is therefore refused before the change. The value takes the new list's alone one cycle after the swap.
 
 Clock steps
 ^^^^^^^^^^^
 
 A step or a set of the clock moves time ahead in one cycle, forward or backward. While a list runs or a change time is known, every gate reads closed from that cycle, and ``settling`` is set from the next cycle on. The engine first makes a pending change that the old lead time had reached or the new lead time has reached. It aborts any change search in progress, so the division unit is free, and finds the cycle boundary at or before the new lead time plus 256 ns from the operational list by restoring division (69 cycles). It waits for the lead time to reach that boundary if it lies ahead, restarts at entry 0 of that cycle, and catches up with the lead time one entry every two cycles. ``settling`` stays set until the engine has caught up, and then 5 cycles more while the close pipeline empties.
 
-Every entry of a list that a commit accepts lasts at least 8 ns and takes the engine two cycles, in which the lead time moves by at most 7.13 ns, so the engine gains at least 0.87 ns on the lead time with every entry and always catches up. The slowest case is 128 entries of 8 ns at +1000 ppm, which the engine enters up to one list cycle behind. Without a forward slew it needs up to 664 cycles of catch-up, and ``settling`` falls at most 760 cycles after the step reaches time ahead: 72 cycles to the end of the division, at most 32 cycles of waiting for the boundary at -1000 ppm, the catch-up and the flush. A forward slew that adds a nanosecond in every cycle makes the catch-up up to 2,340 cycles. The engine stops catching up after CATCH_UP_CYCLES = 2,400 cycles, so ``settling`` always falls at most 2,520 cycles after the step (the bound checker asserts it).
+While it catches up, the engine takes a cycle start as soon as the lead time reaches it, also when entries of the cycle are still unloaded, so it walks at most the rest of one cycle and the entries of the next that the lead time has passed. With 128 entries of 8 ns at +1000 ppm and a forward slew this takes up to 272 cycles, and ``settling`` falls at most 384 cycles after the step reaches time ahead, at every increment within +/-1000 ppm (the bound checker asserts it). This is 72 cycles to the end of the division, at most 32 cycles of waiting for the boundary at -1000 ppm, the catch-up and the flush. The engine stops catching up after CATCH_UP_CYCLES = 320 cycles in any case.
 
 A change whose time is not yet known takes a new reference time R (time ahead after the step plus 4,096 ns). A change whose time is known keeps it, and the comparison for the cycle that it ends is made again from the restart. The lock of a known change is compared again with the new time ahead, so a backward step can unlock it. This is safe because the scheduler lets the wire run empty before a step. Slews and rate changes keep time ahead monotonic and need no re-derivation. When no list runs and no change time is known, a step closes the gates only in the cycle it reaches time ahead and the cycle after.
 
@@ -1305,7 +1305,7 @@ The scheduler takes a decision in cycle d only when all of the following hold. O
 - CTRL.TX_ENABLE is 1 and no TX soft reset is in progress (from the write that starts it until it has cleared).
 - The completion queue has a free entry. It holds 16 entries. Every decision takes one, and the entry is freed in the cycle its record leaves toward the transmit DMA. Records leave in decision order, and a sent frame's record waits for its SFD timestamp.
 - No held clock adjustment stops decisions: none from cycle w + 5 of the adjustment to cycle s + 10, where s is the cycle in which ``ahead_changed`` pulses (see "Time now and time ahead").
-- For a class with CTRL.QBV set, ``settling`` was low in cycles d - 9 to d - 1. ``settling`` is bounded (see "Clock steps") but its fall is not given to the cycle, so outcomes of Qbv classes during the first 770 cycles after a step or set while a list runs (2,530 cycles while a forward slew runs) are not defined exactly.
+- For a class with CTRL.QBV set, ``settling`` was low in cycles d - 9 to d - 1. ``settling`` is bounded (see "Clock steps") but its fall is not given to the cycle, so outcomes of Qbv classes during the first 393 cycles after a step or set while a list runs are not defined exactly.
 
 An error completion takes no wire time, so it does not wait for a start position. A frame that completes with an error is decided in the first cycle, from the cycle in which it is first judged, in which a decision is taken for its class, no class is released and no higher class completes with an error. This is the same at both rates, and at 10 Gb/s it includes the cycles whose slot has no valid word. In such a cycle a launch-time frame completes as LATE when its launch time lies before the interval of the lane-4 position of the next valid word, which is the end of the interval of the lane-0 position of the last valid word. The GATE outcome and the LATE outcome on a busy wire need a start position and are decided only in cycles with a valid word. A class whose frames all complete with errors on an otherwise idle scheduler therefore retires one every 8 cycles exactly, at both rates. A launch-time frame that waits behind k such frames of its class is judged 8k cycles after the first of them, and completes as LATE if its position has passed by then. This matters after a forward step or set, which can make many queued launch times pass at once.
 
@@ -1520,9 +1520,9 @@ Requests that meet
    * - Gate-list commit while a change is pending and not locked
      - The new commit replaces the pending one, with its own reference time.
    * - Gate-list commit of a list that breaks the bounds of "Cycles and entries"
-     - Answered with OKAY, then refused within 275 cycles (GCL_STATUS.ERROR, IRQ_SYS_CAUSE[2]). The list in force keeps running, and a change that the commit replaced stays replaced, so no change is pending.
-   * - Admin gate-list write while a commit is being checked
-     - The commit is cancelled (GCL_STATUS.CANCELLED, IRQ_SYS_CAUSE[1]) and ERROR is not set.
+     - Answered with OKAY, then refused in cycle w + 274 (GCL_STATUS.ERROR, IRQ_SYS_CAUSE[2]). The list in force keeps running, and a change that the commit replaced stays replaced, so no change is pending.
+   * - Admin gate-list write or commit that completes by cycle w + 272 of a commit that is refused
+     - The write cancels the change (GCL_STATUS.CANCELLED, IRQ_SYS_CAUSE[1]), or the commit replaces it, and the refused list sets no ERROR.
    * - Admin write or commit while the change is locked (time ahead at or after T - X - 4,096 ns)
      - The change takes place. A write cancels nothing, except a commit that waits. A commit waits for the swap, takes R from the later of its own time ahead and T, and then becomes a new pending change.
    * - GCL_ADMIN_GATES write that closes an open gate while no list runs

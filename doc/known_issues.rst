@@ -22,7 +22,7 @@ Limits of the design
 - A commit refuses a gate list with an executed entry shorter than 8 ns, which includes a zero-length entry before the cycle end other than the last entry, or with a cycle shorter than 22 ns, although IEEE Std 802.1Q allows such lists. The gate-list engine takes one entry every two cycles and cannot follow them at its fixed delay.
 - A lane-4 start is judged at its close with the end bound of the lane-0 start of the same slot, so the close check is conservative by the wire time of four bytes (up to 4.48 ns at 10 Gb/s), and the too-long margin is 4 ns at 25 Gb/s and 9 ns at 10 Gb/s, where an end bound taken from /S/ would need 3 ns and 6 ns.
 - While a forward slew runs and the gate-list engine takes a cycle start or a list change late, a launch-time frame whose start position has its /S/ less than 10.44 ns after the opening can complete as GATE. While a backward slew runs, a frame of at most 88 wire bytes at 25 Gb/s that ends less than 1.6 ns before its close can complete as GATE or wait.
-- After a step or set while a list runs, the fall of the gate-list settling flag is bounded (760 cycles, or 2,520 while a forward slew runs) but not exact, so the outcomes of Qbv classes in that time are not predicted to the cycle.
+- After a step or set while a list runs, the fall of the gate-list settling flag is bounded (384 cycles) but not exact, so the outcomes of Qbv classes in that time are not predicted to the cycle. A window that is open across the cycle start at which the engine ends its catch-up is reported with that cycle start as its opening until it closes, so a frame of it whose /S/ lies before that cycle start waits or completes as GATE also after settling has fallen.
 - Two full classes can hold the whole shared pool of the page store (2 x 32 pages), and a third class then streams with its own 8 pages only. ``make test TEST=cbs_rate`` saw the line idle for 6,712 bytes in the first 5 us while two shaped classes filled the pool, and full rate after that.
 - The scheduler keeps best-effort frames away from a pending launch time with a wire time taken at +1000 ppm, so it can lose up to one start position before a launch-time frame.
 - OutPktsTooLong never counts, because a frame too long for the SecY is refused earlier as DESC_ERROR. A transmit frame released or completed during the counter sweep after the hard reset is not counted.
