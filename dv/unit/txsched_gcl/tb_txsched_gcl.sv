@@ -1110,7 +1110,7 @@ module tb_txsched_gcl;
       load_list(cycle, ext, $urandom_range(1, 40), pick_base($urandom_range(0, 1), cycle, ext),
                 1'b0, 1'b0);
       commit();
-      wait_until_ns(pending_time + longint'($urandom_range(1_000, 60_000)));
+      wait_change(longint'($urandom_range(1_000, 60_000)));
     end
   endtask
 
@@ -1137,7 +1137,7 @@ module tb_txsched_gcl;
         end
         default: ;
       endcase
-      if (pending) wait_until_ns(pending_time + longint'($urandom_range(100, 30_000)));
+      if (pending) wait_change(longint'($urandom_range(100, 30_000)));
       else wait_cycles($urandom_range(10, 500));
       if (round % 4 == 3) commit_at_change();
     end
@@ -1178,7 +1178,7 @@ module tb_txsched_gcl;
     end
     wait_cycles(4);
     check_status(1'b1, 1'b1);
-    wait_until_ns(pending_time + longint'($urandom_range(100, 20_000)));
+    wait_change(longint'($urandom_range(100, 20_000)));
   endtask
 
   task automatic run_steps();
@@ -1201,7 +1201,7 @@ module tb_txsched_gcl;
       if ($urandom_range(0, 3) == 0) begin
         random_list($urandom_range(0, 1), 1'b0, 1'b0);
         commit();
-        wait_until_ns(pending_time + 2_000);
+        wait_change(2_000);
       end
     end
   endtask
@@ -1221,7 +1221,7 @@ module tb_txsched_gcl;
         random_list($urandom_range(0, 1), tiny, short_entries);
         commit();
       end
-      wait_until_ns(pending_time + longint'($urandom_range(100, 60_000)));
+      wait_change(longint'($urandom_range(100, 60_000)));
       for (int i = 0; i < 2; i++) read_oper($urandom_range(0, 127));
       if ($urandom_range(0, 3) == 0) begin
         step(($urandom_range(0, 1) ? 1 : -1) * longint'($urandom_range(1, 3_000_000)));
@@ -1317,6 +1317,12 @@ module tb_txsched_gcl;
     wait_cycles(4);
     check_status(1'b0, 1'b1);
     wait_cycles(1_000);
+  endtask
+
+  // Wait until a change has been made, or only until its refusal when the list is refused
+  task automatic wait_change(longint extra);
+    if (refusal_due) wait_cycles(REFUSE_MAX + 10);
+    if (pending) wait_until_ns(pending_time + extra);
   endtask
 
   // Commit and wait until the refusal is due, checking whether it came
