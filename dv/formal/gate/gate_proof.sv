@@ -3,7 +3,8 @@
 module gate_proof
   import ul_pkg::*;
 #(
-    parameter bit RATE_10G = 1'b0
+    parameter bit RATE_10G = 1'b0,
+    parameter bit STEADY   = 1'b0
 ) (
     input logic                   clk,
     input logic [     INCR_W-1:0] step,
@@ -119,13 +120,17 @@ module gate_proof
     end
   end
 
-  // Time ahead moves forward by a bounded increment every cycle
+  // Time ahead moves forward by a bounded increment every cycle, the same one in a steady job
+  logic [INCR_W-1:0] step_last;
+
   always_ff @(posedge clk) begin
     {ahead.ns, ahead.frac} <= {ahead.ns, ahead.frac} + (FLAT_NS_W + FRAC_W)'(step);
+    step_last <= step;
   end
 
   always_comb begin
     assume (step >= STEP_MIN && step <= STEP_MAX);
+    assume (!STEADY || age == '0 || step == step_last);
     assume (phase < 3'(PHASE10_MOD));
     assume (ahead.ns[FLAT_NS_W-1:FLAT_NS_W-2] == '0);
     for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -213,7 +218,7 @@ module gate_proof
         WIDE_W'(BIAS);
     frame_end = slot_time + WIDE_W'(threshold_last);
     if (rate_10g) begin
-      prior_byte = WIDE_W'((WIDE_W'(prior_incr[SLOT_AGE-1]) * 5) >> 4);
+      prior_byte = WIDE_W'(((INCR_W + 3)'(prior_incr[SLOT_AGE-1]) * 5) >> 4);
     end else begin
       prior_byte = WIDE_W'(prior_incr[SLOT_AGE-1] >> 3);
     end
