@@ -1336,7 +1336,7 @@ The outcome of a frame at the head of a class with CTRL.QBV set is decided in th
    * - Frame without a launch time otherwise
      - Released under the other rules (wire free, launch barrier, shaper) at the lane-4 position when that is free and passes the check, else at the lane-0 position.
 
-The proof in ``dv/formal/gate`` shows by k-induction at depth 14 that the check passes a frame exactly under the rule above, and that no closed nanosecond overlaps the span from B to E of a frame that passes, for every engine report that keeps the promise of "Gate timing at the scheduler". The bound checker of the scheduler asserts the same of every release.
+The proofs in ``dv/formal/gate`` show by k-induction, at depth 14 at 25 Gb/s and at depth 16 at 10 Gb/s over every word phase with a constant increment, that the check passes a frame exactly under the rule above, and that no closed nanosecond overlaps the span from B to E of a frame that passes, for every engine report that keeps the promise of "Gate timing at the scheduler". The bound checker of the scheduler asserts the same of every release.
 
 When a list change is pending, the engine reports the change time as a close for every class that the new list's first entry closes. A frame of the old list that would end across the change therefore completes as GATE if it has a launch time, and waits for the new list if it has none. Launch-time frames due after the change are judged against the new list.
 
@@ -1704,6 +1704,6 @@ Proofs
      - 20 (k-induction)
      - ``ul_secy_rx_pn_chk``, at every commit
    * - The gate check passes a frame exactly under the rule of "Release rules", and no closed nanosecond lies in the span from B to E of a frame that passes, for every engine report that keeps its promise. The proof takes class 0, which stands for every class because the check is one loop body over the classes
-     - ``dv/formal/gate/gate.sby``
-     - 14 (k-induction)
+     - ``dv/formal/gate/gate.sby`` (25 Gb/s, increment free in every cycle) and ``dv/formal/gate/gate_10g.sby`` (10 Gb/s, every word phase, one increment held through the run)
+     - 14 and 16 (k-induction)
      - ``ul_txsched_chk``, on every Qbv release: ``a_gate_release`` (the span in the window), ``a_gate_opening`` (the opening no later than B) and ``a_gate_lead`` (the lead time that the report belongs to, at most 29 ns after the slot time T, and more than 17 ns after it unless a forward slew runs)

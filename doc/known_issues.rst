@@ -39,6 +39,7 @@ Layout
 Verification gaps
 -----------------
 
+- The gate proof at 10 Gb/s (``dv/formal/gate/gate_10g.sby``, k-induction at depth 16) holds the increment at one value through the run, so rate changes and slews at 10 Gb/s are not proved. With the increment free in every cycle it did not finish within 1,800 s. The 25 Gb/s job (``gate.sby``, depth 14) takes a free increment in every cycle, and at 10 Gb/s the bound assertions ``a_gate_opening`` and ``a_gate_release`` check every gated release of the slew and rate tests. The 10 Gb/s job took 13 minutes on a loaded machine, close to its limit of 30.
 - One mutant row is waived (36 in ``ul_txsched_gcl_change``), with its reason in ``dv/mutants/waived.tsv``. Its fault only makes a change time known 69 cycles later, within the bound of 420 cycles that the specification gives, which no test from the model can observe. Rows 23 and 27 in ``ul_secy_rx_parse`` change the parse state only between frames, where the receive MAC never delivers a word, so they are caught by a bound assertion on the parse state and not by a difference at the ports.
 - The second draw of mutant rows (32 to 43) fell on the gate-list engine, the credit-based shaper and the counter bank. No mutant row lies in ``ul_txsched_gate``, the counter paths of the SecYs or the time pins of ``ul_phc``.
 - The two-state runs did not catch a read one past the end of an array in the counter bank, so ``lib_cnt_bank_four_state`` runs that test again in four states from X. Every other test runs from a two-state random start only.
