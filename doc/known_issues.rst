@@ -14,10 +14,10 @@ Limits of the design
 
 - With a positive rate adjustment, lane 0 and lane 4 starts cannot hold +/-0.64 ns. The bound is a quarter of the increment, and ``make test TEST=txsched_launch_25g_p1000ppm`` measured 0.640640 ns at +1000 ppm.
 - A rate change, and a step, set or slew on an idle wire, reaches time ahead 10 cycles after its register write instead of in the next cycle, because the carries of the clock adders are pipelined. The write response is held until the change reaches time now, so software does not see the difference.
-- The gate-list engine advances by at most one entry every two cycles. Entries shorter than 6 ns or cycles shorter than 16 ns make it fall behind. The gates then stay safe but open late, so a frame that is not too long for its class can wait for many list cycles, or indefinitely when the short entries come before its longest window in every cycle, and a launch-time frame near the start of such a window can complete as GATE.
-- Gate times refer to the SFD, as launch times do, so /S/ and the preamble of a frame at the first start position of a window can leave before its gate opens, by less than 2.88288 ns at 25 Gb/s and 8.48848 ns at 10 Gb/s (3.38288 ns and 11.48848 ns during a forward slew). Bytes from the end of the launch times that the start position owns onward always lie in the window.
-- While a forward slew runs, a launch-time frame at 10 Gb/s less than 2 ns after its opening can complete as GATE, and after a cycle start that the gate-list engine takes late, one less than 11 ns (25 Gb/s) or 17 ns (10 Gb/s) after it. While a backward slew runs, a frame of at most 88 wire bytes at 25 Gb/s that ends less than 1.6 ns before its close can complete as GATE or wait.
-- After a step or set while a list runs, the fall of the gate-list settling flag is bounded (384 cycles) but not exact, so the outcomes of Qbv classes in that time are not predicted to the cycle.
+- A commit refuses a gate list with an executed entry shorter than 8 ns, which includes a zero-length entry before the cycle end other than the last entry, or with a cycle shorter than 22 ns, although IEEE Std 802.1Q allows such lists. The gate-list engine takes one entry every two cycles and cannot follow them at its fixed delay.
+- A lane-4 start is judged at its close with the end bound of the lane-0 start of the same slot, so the close check is conservative by the wire time of four bytes (up to 4.48 ns at 10 Gb/s), and the too-long margin is 4 ns at 25 Gb/s and 9 ns at 10 Gb/s, where an end bound taken from /S/ would need 3 ns and 6 ns.
+- While a forward slew runs and the gate-list engine takes a cycle start or a list change late, a launch-time frame whose start position has its /S/ less than 10.44 ns after the opening can complete as GATE. While a backward slew runs, a frame of at most 88 wire bytes at 25 Gb/s that ends less than 1.6 ns before its close can complete as GATE or wait.
+- After a step or set while a list runs, the fall of the gate-list settling flag is bounded (384 cycles) but not exact, so the outcomes of Qbv classes in that time are not predicted to the cycle. A window that is open across the cycle start at which the engine ends its catch-up is reported with that cycle start as its opening until it closes, so a frame of it whose /S/ lies before that cycle start waits or completes as GATE also after settling has fallen.
 - The transmit DMA keeps at most 16 reads in flight, so a stream whose reads in flight N (see "Transmit reads and line rate" in the specification) is above 16 runs below 25 Gb/s. Random frames of 64 to 1,996 bytes in 1 to 4 unaligned buffers at a fixed latency of 1 us need N = 19.0 and run at 21.0 Gb/s at most by that arithmetic. At the random latency of 200 ns to 1 us that the requirements name, the same stream needs N = 11.9.
 - The random-length stream of ``throughput`` is at line rate with no position to spare on the simulator at seeds 7 and 101 to 103, and a small change of timing made seed 7 lose 69 cycles. The cause of that loss is not found, so the stream may miss line rate on other draws.
 - Two full classes can hold the whole shared pool of the page store (2 x 32 pages), and a third class then streams with its own 8 pages only. ``make test TEST=cbs_rate`` saw the line idle for 6,712 bytes in the first 5 us while two shaped classes filled the pool, and full rate after that.
@@ -37,6 +37,7 @@ Layout
 Verification gaps
 -----------------
 
+- The gate proof at 10 Gb/s (``dv/formal/gate/gate_10g.sby``, k-induction at depth 16) holds the increment at one value through the run, so rate changes and slews at 10 Gb/s are not proved. With the increment free in every cycle it did not finish within 1,800 s. The 25 Gb/s job (``gate.sby``, depth 14) takes a free increment in every cycle, and at 10 Gb/s the bound assertions ``a_gate_opening`` and ``a_gate_release`` check every gated release of the slew and rate tests. The 10 Gb/s job took 13 minutes on a loaded machine, close to its limit of 30.
 - One mutant row is waived (36 in ``ul_txsched_gcl_change``), with its reason in ``dv/mutants/waived.tsv``. Its fault only makes a change time known 69 cycles later, within the bound of 420 cycles that the specification gives, which no test from the model can observe. Rows 23 and 27 in ``ul_secy_rx_parse`` change the parse state only between frames, where the receive MAC never delivers a word, so they are caught by a bound assertion on the parse state and not by a difference at the ports.
 - The second draw of mutant rows (32 to 43) fell on the gate-list engine, the credit-based shaper and the counter bank. No mutant row lies in ``ul_txsched_gate``, the counter paths of the SecYs or the time pins of ``ul_phc``.
 - The two-state runs did not catch a read one past the end of an array in the counter bank, so ``lib_cnt_bank_four_state`` runs that test again in four states from X. Every other test runs from a two-state random start only.
