@@ -10,23 +10,31 @@
   localparam longint INCR_HIGHEST = 64'd11_006_111_394;
   // Lead of the gate-list engine over time ahead, in whole ns
   localparam longint GCL_LEAD_NS = 44;
-  // TOO_LONG margin in ns, for the rounding of the span down to whole ns, at both rates
-  localparam longint TOO_LONG_MARGIN_NS = 1;
-  // Most that the SFD and that /S/ can precede the opening of a window without a slew, in ns
-  // to five decimals
-  localparam real SFD_BEFORE_OPEN_25G_NS = 0.64064;
-  localparam real SFD_BEFORE_OPEN_10G_NS = 2.24224;
-  localparam real START_BEFORE_OPEN_25G_NS = 2.88288;
-  localparam real START_BEFORE_OPEN_10G_NS = 8.48848;
+  // TOO_LONG margin in ns at each rate: the distance from an opening to the end bound of the
+  // first position whose /S/ is at or after it, and the rounding of the span down to whole ns
+  localparam longint TOO_LONG_MARGIN_25G_NS = 4;
+  localparam longint TOO_LONG_MARGIN_10G_NS = 9;
   // A change that is committed reaches this far past time ahead, in ns
   localparam longint GCL_REFERENCE_NS = 4_096;
   // Cycles from two cycles after a commit until the change time is known
   localparam longint GCL_KNOWN_CYCLES = 420;
   // Cycles from a commit until the pending list's longest windows are known
   localparam longint GCL_BUILD_CYCLES = 270;
-  // Shortest entry and cycle the engine follows exactly
-  localparam longint GCL_ENTRY_MIN_NS = 6;
-  localparam longint GCL_CYCLE_MIN_NS = 16;
+  // Shortest executed entry and shortest cycle a commit accepts
+  localparam longint GCL_ENTRY_MIN_NS = 8;
+  localparam longint GCL_CYCLE_MIN_NS = 22;
+  // Cycles from a refused commit's write until ERROR is set, at most
+  localparam longint GCL_REFUSE_CYCLES = 275;
+
+  // Outcome of the list check at a commit. Every executed entry of zero length is too short,
+  // and such entries are told apart from other short ones only for the tests.
+  typedef enum int {
+    LIST_ACCEPTED,
+    LIST_SHORT_ENTRY,
+    LIST_SHORT_CYCLE,
+    LIST_ZERO_RUN
+  } list_refusal_e;
+
   // Cycles from a clock step reaching time ahead until settling falls, at most
   localparam longint GCL_SETTLE_CYCLES = 384;
   // Gates read closed, and cycle starts can be late, this long after a cancel or replace of a
@@ -57,14 +65,14 @@
   endfunction
 
   function automatic longint too_long_margin_ns(bit rate10);
-    return TOO_LONG_MARGIN_NS;
+    return rate10 ? TOO_LONG_MARGIN_10G_NS : TOO_LONG_MARGIN_25G_NS;
   endfunction
 
-  // Last whole ns strictly before a time
-  function automatic mtime_t last_ns_before(mtime_t t);
-    mtime_t whole;
-    whole = {t[95:32], 32'h0};
-    return (whole == t) ? whole - {64'd1, 32'h0} : whole;
+  // A launch time at least this far after an opening belongs to a position whose /S/ is at or
+  // after it: the increment plus a byte time at 25 Gb/s, three increments plus a byte time at
+  // 10 Gb/s
+  function automatic longint launch_after_open(incr_t incr, bit rate10);
+    return (rate10 ? 3 * longint'(incr) : longint'(incr)) + longint'(byte_time(incr, rate10));
   endfunction
 
   // Too long for a longest window of a given number of ns
@@ -199,19 +207,25 @@
       return longest;
     endfunction
 
-    // Some executed entry or the cycle is too short for the engine to follow
-    function bit hard_to_follow();
+    // Why a commit of this list is refused, LIST_ACCEPTED when the engine can follow it. An
+    // executed entry lasts its interval, the last one executed up to the cycle time.
+    function list_refusal_e refusal();
       longint unsigned reach;
-      if (cycle_ns < GCL_CYCLE_MIN_NS) return 1;
+      if (cycle_ns < GCL_CYCLE_MIN_NS) return LIST_SHORT_CYCLE;
       reach = 0;
       for (int n = 0; n < int'(length) && reach < cycle_ns; n++) begin
         longint unsigned run;
         run = (reach + interval_ns[n] > cycle_ns || n == int'(length) - 1) ? cycle_ns - reach
             : interval_ns[n];
-        if (run < GCL_ENTRY_MIN_NS) return 1;
+        if (run == 0) return LIST_ZERO_RUN;
+        if (run < GCL_ENTRY_MIN_NS) return LIST_SHORT_ENTRY;
         reach += run;
       end
-      return 0;
+      return LIST_ACCEPTED;
+    endfunction
+
+    function bit hard_to_follow();
+      return refusal() != LIST_ACCEPTED;
     endfunction
 
     function string describe();
@@ -250,6 +264,10 @@
     mtime_t idle_close;
     // Time ahead of every cancel or replace of a change whose time was known
     mtime_t disturbs[$];
+    // Time ahead from a refused commit reaching the engine to the latest refusal, in which the
+    // longest window reads all ones
+    mtime_t refused_from[$];
+    mtime_t refused_to[$];
 
     function new();
       reset();
@@ -265,6 +283,8 @@
       idle_times.delete();
       idle_values.delete();
       disturbs.delete();
+      refused_from.delete();
+      refused_to.delete();
       idle_gates = 8'h00;
       idle_waiting = 8'h00;
       idle_close = '0;
@@ -357,6 +377,14 @@
       return change;
     endfunction
 
+    // Commit that the list check refuses, seen with time ahead ahead (cycle w + 2), refused by
+    // the time ahead latest at the latest. It still replaces a change that is not locked.
+    function void refuse(mtime_t ahead, mtime_t latest);
+      void'(cancel(ahead));
+      refused_from.push_back(ahead);
+      refused_to.push_back(latest);
+    endfunction
+
     // Lock time of change k: T - X - 4,096 ns, X being the extension of the list in force
     function mtime_t lock_time(int k);
       longint unsigned extension;
@@ -414,6 +442,7 @@
       i = list_at(t);
       j = i + 1;
       unlimited = 1;
+      foreach (refused_from[k]) if (t >= refused_from[k] && t < refused_to[k]) return 0;
       if (i < 0 && (j >= changes.size() || committed[j] > t)) return 0;
       for (int k = j + 1; k < changes.size(); k++) if (committed[k] <= t) return 0;
       if (j < changes.size() && committed[j] <= t) begin
@@ -458,6 +487,10 @@
                   committed[k] + 96'(GCL_BUILD_CYCLES * INCR_HIGHEST),
                   changes[k] + 96'(GCL_BUILD_CYCLES * INCR_HIGHEST)};
         foreach (edges[e]) if (edges[e] > from && edges[e] <= to) points.push_back(edges[e]);
+      end
+      foreach (refused_from[k]) begin
+        if (refused_from[k] > from && refused_from[k] <= to) points.push_back(refused_from[k]);
+        if (refused_to[k] > from && refused_to[k] <= to) points.push_back(refused_to[k]);
       end
       foreach (points[p]) begin
         if (too_long_at(cls, points[p], bytes, rate10)) can_refuse = 1;
@@ -648,15 +681,14 @@
       return open_from(cls, cursor, horizon);
     endfunction
 
-    // Gate check of a frame at a start position: a window of its class holds the last whole
-    // ns before U, the end of the launch times the position owns, and closes at or after the
-    // end bound E. sfd is the position's SFD time and ahead the time ahead T of its decision.
-    // loose is set when GATE is also a valid outcome, because the engine falls behind or reads
-    // closed after a cancel.
-    function tx_status_e decide(int cls, mtime_t sfd, mtime_t high, mtime_t ahead, int bytes,
+    // Gate check of a frame at a start position: a window of its class holds the /S/ of the
+    // position and closes at or after the end bound E. start is the /S/ wire time, sfd the
+    // SFD time and ahead the time ahead T of the decision. loose is set when GATE is also a
+    // valid outcome, because the engine falls behind or reads closed after a cancel.
+    function tx_status_e decide(int cls, mtime_t start, mtime_t sfd, mtime_t ahead, int bytes,
                                 bit rate10, longint slew_ns, output bit loose, output string why);
       mtime_t stop;
-      mtime_t last;
+      mtime_t first;
       mtime_t close;
       loose = 0;
       stop = end_bound(ahead, bytes, rate10, slew_ns);
@@ -667,21 +699,21 @@
                         reported_window(cls, ahead, unlimited));
         return TX_ST_TOO_LONG;
       end
-      last = last_ns_before(high);
-      if (lagging_at(last) || disturbed_near(ahead)) loose = 1;
-      close = window_close(cls, last, stop + 1);
-      if (close == last) begin
-        why = $sformatf("gate of class %0d closed at %s, the last ns the position owns (SFD %s)",
-                        cls, mtime_str(last), mtime_str(sfd));
+      first = {start[95:32], 32'h0};
+      if (lagging_at(first) || disturbed_near(ahead)) loose = 1;
+      close = window_close(cls, first, stop + 1);
+      if (close == first) begin
+        why = $sformatf("gate of class %0d closed at %s, the ns of the /S/ at %s (SFD %s)",
+                        cls, mtime_str(first), mtime_str(start), mtime_str(sfd));
         return TX_ST_GATE;
       end
       if (close < stop) begin
-        why = $sformatf("end bound %s, gate of class %0d closes at %s (SFD %s)", mtime_str(stop),
-                        cls, mtime_str(close), mtime_str(sfd));
+        why = $sformatf("end bound %s, gate of class %0d closes at %s (/S/ %s)", mtime_str(stop),
+                        cls, mtime_str(close), mtime_str(start));
         return TX_ST_GATE;
       end
-      why = $sformatf("open at %s, SFD %s, end bound %s, close %s", mtime_str(last),
-                      mtime_str(sfd), mtime_str(stop),
+      why = $sformatf("open from %s, /S/ %s, SFD %s, end bound %s, close %s", mtime_str(first),
+                      mtime_str(start), mtime_str(sfd), mtime_str(stop),
                       close == stop + 1 ? "later" : mtime_str(close));
       return TX_ST_OK;
     endfunction

@@ -336,6 +336,37 @@ package ul_model_pkg;
     end
   endfunction
 
+  // Wire time of the /S/ of a position: lane 0 of the SFD word for a lane-0 start, lane 4 of the
+  // valid word before it for a lane-4 start
+  function automatic mtime_t position_start(ul_clock_model clock, longint cycle, int lane,
+                                            bit rate10, longint phase0);
+    longint start_cycle;
+    if (lane == 7) return clock.now(cycle);
+    start_cycle = cycle - 1;
+    while (!word_valid(start_cycle, rate10, phase0)) start_cycle--;
+    return clock.now(start_cycle) + 96'(4) * 96'(byte_time(clock.incr_at(start_cycle), rate10));
+  endfunction
+
+  // Time ahead T of the decision that releases a frame at a position: the time now of the word
+  // that carries its SFD, for a lane-0 and a lane-4 start alike
+  function automatic mtime_t position_ahead(ul_clock_model clock, longint cycle, int lane);
+    return clock.now(cycle);
+  endfunction
+
+  // First position whose /S/ lies at or after a time, as its SFD word cycle and SFD lane
+  function automatic void first_position_from(ul_clock_model clock, mtime_t t, bit rate10,
+                                              longint phase0, output longint cycle,
+                                              output int lane);
+    cycle = clock.cycle_before(t) - 4;
+    while (!word_valid(cycle, rate10, phase0)) cycle--;
+    lane = 3;
+    while (position_start(
+        clock, cycle, lane, rate10, phase0
+    ) < t) begin
+      neighbour_position(cycle, lane, 1, rate10, phase0, cycle, lane);
+    end
+  endfunction
+
   // Launch times a position owns, [low, high), in the same way as launch_position
   function automatic void position_bounds(ul_clock_model clock, longint cycle, int lane, bit rate10,
                                           longint phase0, output mtime_t low, output mtime_t high);

@@ -337,11 +337,30 @@ module tb_cover
 
   cg_gate_close gate_close = new();
 
+  // Launch-time frames at the first position of a window and at the one before it
+  covergroup cg_gate_opening with function sample (int place);
+    cp_place: coverpoint place {bins first_position_ok = {1}; bins position_before_gate = {2};}
+  endgroup
+
+  cg_gate_opening gate_opening = new();
+
+  // Gate-list commits refused by the list check, by reason
+  covergroup cg_gcl_refusal with function sample (list_refusal_e reason);
+    cp_reason: coverpoint reason {
+      bins short_entry = {LIST_SHORT_ENTRY};
+      bins short_cycle = {LIST_SHORT_CYCLE};
+      bins zero_run = {LIST_ZERO_RUN};
+    }
+  endgroup
+
+  cg_gcl_refusal gcl_refusal = new();
+
   // Judge the gated frames of the test once it has ended, with the wire and the schedule model
   final begin
     tb_wire_frame by_time[string];
     ul_gate_schedule schedule;
     schedule = tb_top.tests.qbv_sched;
+    foreach (tb_top.tests.qbv_refusals[i]) gcl_refusal.sample(tb_top.tests.qbv_refusals[i]);
     foreach (tb_top.pcs_tx.frames[i]) begin
       by_time[$sformatf("%h", tb_top.pcs_tx.frames[i].sfd_time)] = tb_top.pcs_tx.frames[i];
     end
@@ -354,6 +373,12 @@ module tb_cover
       longint slack;
       string key;
       p = tb_top.tests.qbv_frames[i].post;
+      if (p.done && p.status == TX_ST_OK
+          && tb_top.tests.qbv_frames[i].opening_case == OPENING_FIRST)
+        gate_opening.sample(1);
+      if (p.done && p.status == TX_ST_GATE
+          && tb_top.tests.qbv_frames[i].opening_case == OPENING_BEFORE)
+        gate_opening.sample(2);
       if (!p.done || p.status != TX_ST_OK || tb_top.tests.qbv_frames[i].gated != 1) continue;
       key = $sformatf("%h", p.cpl_time);
       if (!by_time.exists(key)) continue;

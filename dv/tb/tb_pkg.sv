@@ -4,6 +4,13 @@ package tb_pkg;
   import ul_pkg::*;
   import ul_model_pkg::*;
 
+  // Launch-time frames placed at an opening of their window, for the cover points
+  typedef enum int {
+    OPENING_NONE,
+    OPENING_FIRST,
+    OPENING_BEFORE
+  } opening_case_e;
+
   // Frame seen on, or sent to, the XGMII pins
   class tb_wire_frame;
     int id;

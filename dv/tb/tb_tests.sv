@@ -619,26 +619,24 @@ module tb_tests
 
   // Every byte from /S/ to the end of the gap lies in one open window of the class
   function automatic void tx_check_gate(tb_tx_post p, tb_wire_frame w);
+    mtime_t start;
     mtime_t first;
     mtime_t last;
     mtime_t close;
-    mtime_t low;
-    mtime_t high;
-    logic [63:0] b;
-    b = byte_time(clock_model.incr_at(w.start_cycle), rate10);
-    // Gates refer to the SFD, so the window must hold the last ns that its start position owns
-    position_bounds(clock_model, w.sfd_cycle, w.sfd_lane, rate10, tb_top.pcs_tx.phase0, low, high);
-    first = last_ns_before(high);
-    last  = clock_model.now(w.end_cycle) + 96'(w.end_lane + GAP_BYTES) * 96'(b);
+    start = clock_model.now(w.start_cycle) +
+        96'(w.start_lane) * 96'(byte_time(clock_model.incr_at(w.start_cycle), rate10));
+    first = {start[95:32], 32'h0};
+    last = clock_model.now(w.end_cycle) +
+        96'(w.end_lane + GAP_BYTES) * 96'(byte_time(clock_model.incr_at(w.end_cycle), rate10));
     if (!gcl_model.open_at(p.cls, first)) begin
       fail($sformatf(
-           "cookie %0d: class %0d frame, SFD in cycle %0d lane %0d, its gate is closed at %s",
+           "cookie %0d: class %0d frame, /S/ in cycle %0d lane %0d at %s, its gate is closed",
            p.cookie,
            p.cls,
-           w.sfd_cycle,
-           w.sfd_lane,
+           w.start_cycle,
+           w.start_lane,
            mtime_str(
-               first
+               start
            )
            ));
       return;

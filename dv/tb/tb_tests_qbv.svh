@@ -10,6 +10,10 @@
     // Status a directed test expects, -1 to take the model's
     int expect_status;
     string label;
+    // /S/ wire time a directed test expects, zero for none
+    mtime_t expect_start;
+    // Place relative to an opening, for the cover points
+    opening_case_e opening_case;
   endclass
 
   // Adjustment written during traffic, with the legal cycles in which it reaches time ahead
@@ -46,11 +50,17 @@
   logic [7:0] launch_enabled;
   int qbv_loose_cases;
   longint qbv_worst_launch;
-  real qbv_worst_before_open;
-  real qbv_worst_start_before_open;
+  real qbv_nearest_after_open;
+  int qbv_starts_checked;
+  // Commits seen refused by the list check, by reason
+  list_refusal_e qbv_refusals[$];
   int qbv_decisions_checked;
   int qbv_bytes_checked;
 
+  // Response of a GCL_COMMIT that the list check refuses, and the most cycles from its write
+  // until ERROR reads back
+  localparam logic [1:0] QBV_REFUSE_RESP = AXI_RESP_OKAY;
+  localparam longint QBV_REFUSE_CYCLES = GCL_REFUSE_CYCLES;
   // Cycles from the commit's data handshake to the time ahead that sets its reference time
   localparam int QBV_COMMIT_DELAY = 2;
   // Cycles from a GCL_ADMIN_GATES write to the time ahead the engine compares it with, and to
@@ -86,6 +96,7 @@
   `TB_TEST(gcl_swap_toolong_launch)
   `TB_TEST(gate_launch_at_open)
   `TB_TEST(gate_exact_fit)
+  `TB_TEST(gcl_commit_refused)
 
   // ---------------------------------------------------------------------
   // Set-up and stimulus
@@ -100,8 +111,9 @@
     qbv_read_cycles.delete();
     qbv_read_values.delete();
     qbv_worst_launch = 0;
-    qbv_worst_before_open = 0.0;
-    qbv_worst_start_before_open = 0.0;
+    qbv_nearest_after_open = -1.0;
+    qbv_starts_checked = 0;
+    qbv_refusals.delete();
     qbv_enabled = '0;
     launch_enabled = '0;
     // This group checks gates with its own model
@@ -190,6 +202,11 @@
     logic [31:0] status;
     mtime_t ahead;
     bit waits;
+    if (l.refusal() != LIST_ACCEPTED) begin
+      qbv_commit_refused(l);
+      change = '1;
+      return;
+    end
     tb_top.csr.write(REG_GCL_COMMIT, 1, resp);
     if (resp !== AXI_RESP_OKAY) fail($sformatf("GCL_COMMIT returned %0d for %s", resp, l.describe()));
     ahead = clock_model.now(tb_top.csr.write_cycle + QBV_COMMIT_DELAY + AHEAD_CYCLES);
@@ -205,6 +222,72 @@
     tb_top.sw.csr_read(REG_GCL_STATUS, status);
     if (status[GCL_STATUS_ERROR]) fail($sformatf("GCL_STATUS %08h, ERROR after a valid commit", status));
     if (!status[GCL_STATUS_PENDING]) fail($sformatf("GCL_STATUS %08h right after the commit, PENDING not set", status));
+  endtask
+
+  // Commit a loaded list that the list check refuses. The write is answered with OKAY, and
+  // ERROR and IRQ_SYS_CAUSE[2] are set within 275 cycles, with irq_sys when the cause is
+  // unmasked. The commit still replaces a change that is not locked, so none is pending after
+  // it, and the list in force keeps running.
+  task automatic qbv_commit_refused(ul_gate_list l);
+    logic [1:0] resp;
+    logic [31:0] status;
+    logic [31:0] cause;
+    longint write_cycle;
+    list_refusal_e reason;
+    bit was_pending;
+    int errors_before;
+    errors_before = errors + tb_top.sw.errors;
+    reason = l.refusal();
+    if (reason == LIST_ACCEPTED) fail($sformatf("the model accepts %s, the test needs a refused list", l.describe()));
+    tb_top.csr.write(REG_GCL_COMMIT, 1, resp);
+    write_cycle = tb_top.csr.write_cycle;
+    qbv_sched.refuse(clock_model.now(write_cycle + QBV_COMMIT_DELAY + AHEAD_CYCLES),
+                     clock_model.now(write_cycle + QBV_REFUSE_CYCLES + AHEAD_CYCLES));
+    was_pending = qbv_sched.pending(clock_model.now(write_cycle + QBV_REFUSE_CYCLES + AHEAD_CYCLES));
+    if (resp !== QBV_REFUSE_RESP) begin
+      fail($sformatf("GCL_COMMIT of a list refused for %s returned %0d, expected %0d", reason.name(), resp,
+                     QBV_REFUSE_RESP));
+    end
+    // Poll until ERROR, and read once more at the bound so that a late refusal shows as such
+    forever begin
+      longint read_cycle;
+      read_cycle = tb_top.cycle;
+      tb_top.sw.csr_read(REG_GCL_STATUS, status);
+      if (status[GCL_STATUS_ERROR]) begin
+        if (read_cycle > write_cycle + QBV_REFUSE_CYCLES) begin
+          fail($sformatf("commit of a list refused for %s: ERROR first seen by a read that started %0d cycles after the write, bound %0d",
+                         reason.name(), read_cycle - write_cycle, QBV_REFUSE_CYCLES));
+        end
+        break;
+      end
+      if (read_cycle > write_cycle + QBV_REFUSE_CYCLES) break;
+    end
+    $display("%s: commit in cycle %0d refused for %s, GCL_STATUS %08h in cycle %0d (%s)", name, write_cycle,
+             reason.name(), status, tb_top.cycle, l.describe());
+    if (!status[GCL_STATUS_ERROR]) begin
+      fail($sformatf("commit of a list refused for %s: GCL_STATUS %08h %0d cycles after the write, ERROR not set",
+                     reason.name(), status, tb_top.cycle - write_cycle));
+    end
+    if (status[GCL_STATUS_PENDING] != was_pending) begin
+      fail($sformatf("commit of a list refused for %s: GCL_STATUS %08h, PENDING should be %0d", reason.name(),
+                     status, was_pending));
+    end
+    tb_top.sw.csr_read(REG_IRQ_SYS_CAUSE, cause);
+    if (!cause[IRQ_SYS_GCL_ERROR] || irq_sys_level() !== 1'b1) begin
+      fail($sformatf("commit of a list refused for %s: IRQ_SYS_CAUSE %08h, irq_sys %b", reason.name(), cause,
+                     irq_sys_level()));
+    end
+
+    // Clear the status bit and the cause, which drops the interrupt
+    tb_top.sw.csr_write(REG_GCL_STATUS, 32'(1 << GCL_STATUS_ERROR));
+    tb_top.sw.csr_write(REG_IRQ_SYS_CAUSE, 32'(1 << IRQ_SYS_GCL_ERROR));
+    tb_top.sw.csr_read(REG_GCL_STATUS, status);
+    tb_top.sw.csr_read(REG_IRQ_SYS_CAUSE, cause);
+    if (status[GCL_STATUS_ERROR] || cause[IRQ_SYS_GCL_ERROR] || irq_sys_level() !== 1'b0) begin
+      fail($sformatf("after clearing: GCL_STATUS %08h, IRQ_SYS_CAUSE %08h, irq_sys %b", status, cause,
+                     irq_sys_level()));
+    end
+    if (errors + tb_top.sw.errors == errors_before) qbv_refusals.push_back(reason);
   endtask
 
   // Longest window of each class for messages, "-" for always open
@@ -331,6 +414,8 @@
     f.launch_mode = launch_enabled[cls];
     f.expect_status = expect_status;
     f.label = label;
+    f.expect_start = '0;
+    f.opening_case = OPENING_NONE;
     qbv_frames.push_back(f);
   endtask
 
@@ -735,20 +820,19 @@
         int lane;
         bit first;
         mtime_t sfd;
-        mtime_t low;
-        mtime_t high;
+        mtime_t start;
         qbv_position(p.launch_time, sfd_cycle, lane, first);
         sfd = position_sfd(clock_model, sfd_cycle, lane, rate10);
-        position_bounds(clock_model, sfd_cycle, lane, rate10, tb_top.pcs_tx.phase0, low, high);
+        start = position_start(clock_model, sfd_cycle, lane, rate10, tb_top.pcs_tx.phase0);
         late = qbv_late_by_hold(sfd_cycle - longint'(TX_LATENCY), f.gated == 1, qbv_errors_ahead(i));
         if (f.gated == 1) begin
           bit loose_late;
           string why_late;
           qbv_sched.use_late = 0;
-          status = int'(qbv_sched.decide(p.cls, sfd, high, clock_model.now(sfd_cycle),
+          status = int'(qbv_sched.decide(p.cls, start, sfd, position_ahead(clock_model, sfd_cycle, lane),
                                          f.wire_length, rate10, 0, loose, why));
           qbv_sched.use_late = 1;
-          other = int'(qbv_sched.decide(p.cls, sfd, high, clock_model.now(sfd_cycle),
+          other = int'(qbv_sched.decide(p.cls, start, sfd, position_ahead(clock_model, sfd_cycle, lane),
                                         f.wire_length, rate10, 0, loose_late, why_late));
           qbv_sched.use_late = 0;
           loose |= loose_late;
@@ -846,15 +930,11 @@
                     can_refuse ? (can_fit ? "allow both" : "make it too long") : "let it through");
   endfunction
 
-  // Every byte of a gated frame that starts at or after the end U of the launch times its start
-  // position owns lies in one window of its class, up to the end of the gap. The SFD and /S/
-  // precede the opening by no more than the figures of the specification.
+  // Every byte of a gated frame, from its /S/ to the end of its gap, lies in one window of its
+  // class. The /S/ wire time is checked against the opening, the end of the gap against the
+  // close.
   function automatic void qbv_check_wire();
     tb_wire_frame by_time[string];
-    real sfd_bound_ns;
-    real start_bound_ns;
-    sfd_bound_ns = rate10 ? SFD_BEFORE_OPEN_10G_NS : SFD_BEFORE_OPEN_25G_NS;
-    start_bound_ns = rate10 ? START_BEFORE_OPEN_10G_NS : START_BEFORE_OPEN_25G_NS;
     foreach (tb_top.pcs_tx.frames[i]) begin
       by_time[$sformatf("%h", tb_top.pcs_tx.frames[i].sfd_time)] = tb_top.pcs_tx.frames[i];
     end
@@ -862,10 +942,7 @@
       qbv_frame f;
       tb_wire_frame w;
       mtime_t start;
-      mtime_t sfd;
-      mtime_t low;
-      mtime_t high;
-      mtime_t owned;
+      mtime_t first;
       mtime_t last;
       mtime_t close;
       mtime_t open;
@@ -878,45 +955,37 @@
       w = by_time[key];
       start = clock_model.now(w.start_cycle)
             + 96'(w.start_lane) * 96'(byte_time(clock_model.incr_at(w.start_cycle), rate10));
-      sfd = position_sfd(clock_model, w.sfd_cycle, w.sfd_lane, rate10);
-      position_bounds(clock_model, w.sfd_cycle, w.sfd_lane, rate10, tb_top.pcs_tx.phase0, low, high);
-      owned = last_ns_before(high);
+      first = {start[95:32], 32'h0};
       last = clock_model.now(w.end_cycle)
            + 96'(w.end_lane + GAP_BYTES) * 96'(byte_time(clock_model.incr_at(w.end_cycle), rate10));
       qbv_bytes_checked += w.data.size() + PREAMBLE_BYTES + GAP_BYTES;
+      qbv_starts_checked++;
       in_window = 0;
       for (int v = 0; v < 2 && !in_window; v++) begin
         qbv_sched.use_late = v[0];
-        if (qbv_sched.window_close(f.post.cls, owned, last + 1) > last) in_window = 1;
+        if (qbv_sched.window_close(f.post.cls, first, last + 1) > last) in_window = 1;
       end
       qbv_sched.use_late = 0;
-      close = qbv_sched.window_close(f.post.cls, owned, last + 1);
-      if (!in_window && close == owned) begin
-        fail($sformatf("cookie %0d class %0d: SFD at %s (cycle %0d lane %0d), its gate is closed at %s",
-                       f.post.cookie, f.post.cls, mtime_str(sfd), w.sfd_cycle, w.sfd_lane, mtime_str(owned)));
+      close = qbv_sched.window_close(f.post.cls, first, last + 1);
+      if (!in_window && close == first) begin
+        fail($sformatf("cookie %0d class %0d: /S/ at %s (cycle %0d lane %0d) while its gate is closed, next opening %s",
+                       f.post.cookie, f.post.cls, mtime_str(start), w.start_cycle, w.start_lane,
+                       mtime_str(qbv_sched.open_from(f.post.cls, first, ns_after(first, 1_000_000)))));
         continue;
       end
       if (!in_window) begin
-        fail($sformatf("cookie %0d class %0d: the gap ends at %s, %.3f ns after the gate closed at %s (SFD at %s, %0d bytes)",
+        fail($sformatf("cookie %0d class %0d: the gap ends at %s, %.3f ns after the gate closed at %s (/S/ at %s, %0d bytes)",
                        f.post.cookie, f.post.cls, mtime_str(last), units_to_ns(mtime_diff(last, close)),
-                       mtime_str(close), mtime_str(sfd), w.data.size()));
+                       mtime_str(close), mtime_str(start), w.data.size()));
         continue;
       end
 
-      // SFD and /S/ ahead of an opening within the launch times of the position
-      open = qbv_sched.open_from(f.post.cls, start, high);
-      if (open > start && open < high) begin
-        real start_ahead;
-        real sfd_ahead;
-        start_ahead = units_to_ns(mtime_diff(open, start));
-        sfd_ahead = (open > sfd) ? units_to_ns(mtime_diff(open, sfd)) : 0.0;
-        if (sfd_ahead > qbv_worst_before_open) qbv_worst_before_open = sfd_ahead;
-        if (start_ahead > qbv_worst_start_before_open) qbv_worst_start_before_open = start_ahead;
-        if (sfd_ahead > sfd_bound_ns + 0.000005 || start_ahead > start_bound_ns + 0.000005) begin
-          fail($sformatf("cookie %0d class %0d: /S/ %.5f ns and SFD %.5f ns before the window opens at %s, the specification allows %.5f ns and %.5f ns",
-                         f.post.cookie, f.post.cls, start_ahead, sfd_ahead, mtime_str(open), start_bound_ns,
-                         sfd_bound_ns));
-        end
+      // Nearest /S/ after an opening, for the report
+      open = qbv_sched.open_from(f.post.cls, ns_after(first, -20), first + 1);
+      if (open > ns_after(first, -20) && open <= first) begin
+        real after_open;
+        after_open = units_to_ns(mtime_diff(start, open));
+        if (qbv_nearest_after_open < 0.0 || after_open < qbv_nearest_after_open) qbv_nearest_after_open = after_open;
       end
     end
   endfunction
@@ -1004,10 +1073,11 @@
   function automatic void qbv_report();
     int counts[8];
     foreach (qbv_frames[i]) if (qbv_frames[i].post.done) counts[qbv_frames[i].post.status % 8]++;
-    $display("%s: %0d frames: %0d OK, %0d LATE, %0d GATE, %0d TOO_LONG; %0d decisions checked, %0d where the rules allow either outcome, %0d gated wire bytes checked, worst SFD distance from launch %.5f ns, worst lead of /S/ and of the SFD before the opening %.5f ns and %.5f ns",
+    $display("%s: %0d frames: %0d OK, %0d LATE, %0d GATE, %0d TOO_LONG; %0d decisions checked, %0d where the rules allow either outcome, %0d gated frames and %0d wire bytes checked against the windows from /S/ to the end of the gap, worst SFD distance from launch %.5f ns, nearest /S/ after an opening %s",
              name, qbv_frames.size(), counts[TX_ST_OK], counts[TX_ST_LATE], counts[TX_ST_GATE],
-             counts[TX_ST_TOO_LONG], qbv_decisions_checked, qbv_loose_cases, qbv_bytes_checked,
-             units_to_ns(qbv_worst_launch), qbv_worst_start_before_open, qbv_worst_before_open);
+             counts[TX_ST_TOO_LONG], qbv_decisions_checked, qbv_loose_cases, qbv_starts_checked,
+             qbv_bytes_checked, units_to_ns(qbv_worst_launch),
+             (qbv_nearest_after_open < 0.0) ? "none within 20 ns" : $sformatf("%.5f ns", qbv_nearest_after_open));
   endfunction
 
   // ---------------------------------------------------------------------
@@ -1433,9 +1503,9 @@
     qbv_ring(1, 1'b0, 1'b1);
 
     // Class 6 and 4: windows of 300 ns and 200 ns that wrap into one of 500 ns. Class 5 open
-    // throughout, so it has no longest window. Class 1 has one window of 297 ns.
+    // throughout, so it has no longest window. Class 1 has one window of 292 ns.
     l = qbv_list(round_us(ns_after(qbv_now(), 15_000)), 1_500, '{8'h72, 8'h70, 8'h20, 8'h70},
-                 '{297, 3, 1_000, 200});
+                 '{292, 8, 1_000, 200});
     qbv_install(l, change);
     // Launched 40 ns into a window, so the whole span must fit the rest of it
     fits = frame_for_span(300 - 40 - 12);
@@ -1462,9 +1532,9 @@
     end
 
     // Class 1 at the edge of the rule: the longest wire length whose span plus the margin is within
-    // 297 ns is sent, one position more is too long
+    // 292 ns is sent, one position more is too long
     edge_wire = 64;
-    while (!too_long_for(edge_wire + 1, rate10, 297)) edge_wire++;
+    while (!too_long_for(edge_wire + 1, rate10, 292)) edge_wire++;
     $display("%s: class 1 edge at %0d wire bytes, span %.3f ns", name, edge_wire,
              units_to_ns(wire_units(edge_wire, rate10)));
     for (int i = 0; i < 6; i++) begin
@@ -1538,27 +1608,28 @@
       qbv_send(7, 1'b1, ns_after(cycle_start, 4_000), 1000, 1'b0, 0, f, TX_ST_OK, "class 7 in the closed entry");
     end
 
-    // A zero-length entry that closes class 6 splits its 1 us of open time into two windows of
-    // 500 ns. The list follows the frames above, which class 6 sends first.
+    // An entry of the shortest length a commit accepts closes class 6 and splits its open time
+    // into windows of 500 ns and 492 ns. The list follows the frames above, which class 6 sends
+    // first.
     begin
       ul_gate_list split;
       mtime_t cycle_start;
       int too_long;
       qbv_wait_change(change);
       split = qbv_list(ns_after(change, 70_000), 5_000, '{8'h40, 8'h00, 8'h40, 8'h00},
-                       '{500, 0, 500, 4_000});
+                       '{500, GCL_ENTRY_MIN_NS, 500 - GCL_ENTRY_MIN_NS, 4_000});
       qbv_install(split, change);
       too_long = frame_for_span(500 - 40);
       while (!too_long_for(wire_bytes(too_long, 0, 0), rate10, 500)) too_long += 4;
       cycle_start = ns_after(change, 10_000);
       qbv_send(6, 1'b1, launch_for_start(ns_after(cycle_start, 50)), frame_for_span(500 - 50 - 12), 1'b0, 0, f,
-               TX_ST_OK, "fits before the zero-length entry");
+               TX_ST_OK, "fits before the short closing entry");
       cycle_start = ns_after(cycle_start, 5_000);
       qbv_send(6, 1'b1, launch_for_start(ns_after(cycle_start, 400)), frame_for_span(300), 1'b0, 0, f,
-               TX_ST_GATE, "crosses the zero-length entry");
+               TX_ST_GATE, "crosses the short closing entry");
       cycle_start = ns_after(cycle_start, 5_000);
       qbv_send(6, 1'b1, launch_for_start(ns_after(cycle_start, 550)), frame_for_span(1_000 - 550 - 12), 1'b0, 0,
-               f, TX_ST_OK, "fits after the zero-length entry");
+               f, TX_ST_OK, "fits after the short closing entry");
       cycle_start = ns_after(cycle_start, 5_000);
       qbv_send(6, 1'b1, launch_for_start(ns_after(cycle_start, 50)), too_long, 1'b0, 0, f, TX_ST_TOO_LONG,
                "longer than either half");
@@ -1584,12 +1655,12 @@
     void'(qbv_position_sfd(close - 96'(wire_units(bytes, rate10)), cycle, lane));
 
     // Walk back while the end bound passes the close, then forward while the next fits
-    while (end_bound(clock_model.now(cycle), bytes, rate10, 0) > close) begin
+    while (end_bound(position_ahead(clock_model, cycle, lane), bytes, rate10, 0) > close) begin
       neighbour_position(cycle, lane, -1, rate10, tb_top.pcs_tx.phase0, cycle, lane);
     end
     forever begin
       neighbour_position(cycle, lane, 1, rate10, tb_top.pcs_tx.phase0, next_cycle, next_lane);
-      if (end_bound(clock_model.now(next_cycle), bytes, rate10, 0) > close) break;
+      if (end_bound(position_ahead(clock_model, next_cycle, next_lane), bytes, rate10, 0) > close) break;
       cycle = next_cycle;
       lane = next_lane;
     end
@@ -1618,16 +1689,67 @@
     $display("%s: %s, rate %0d ppb", name, rate10 ? "10 Gb/s" : "25 Gb/s", ppb);
   endtask
 
-  // Launch-time frames at the opening of a window, 1 ns after it, and with the end of the gap
-  // at its close, in a window of two entries and one across the cycle boundary. One position
-  // before the opening or past the close completes as GATE.
+  // First start position whose /S/ lies at or after a time: its /S/ time, and the launch times
+  // it owns
+  function automatic mtime_t qbv_first_start(mtime_t t, output mtime_t low, output mtime_t high,
+                                             output mtime_t before_sfd);
+    longint cycle;
+    int lane;
+    longint prev_cycle;
+    int prev_lane;
+    first_position_from(clock_model, t, rate10, tb_top.pcs_tx.phase0, cycle, lane);
+    position_bounds(clock_model, cycle, lane, rate10, tb_top.pcs_tx.phase0, low, high);
+    neighbour_position(cycle, lane, -1, rate10, tb_top.pcs_tx.phase0, prev_cycle, prev_lane);
+    before_sfd = position_sfd(clock_model, prev_cycle, prev_lane, rate10);
+    return position_start(clock_model, cycle, lane, rate10, tb_top.pcs_tx.phase0);
+  endfunction
+
+  // /S/ of every frame with an expected start against the wire
+  function automatic void qbv_check_starts();
+    tb_wire_frame by_time[string];
+    foreach (tb_top.pcs_tx.frames[i]) begin
+      by_time[$sformatf("%h", tb_top.pcs_tx.frames[i].sfd_time)] = tb_top.pcs_tx.frames[i];
+    end
+    foreach (qbv_frames[i]) begin
+      qbv_frame f;
+      tb_wire_frame w;
+      mtime_t start;
+      string key;
+      f = qbv_frames[i];
+      if (f.expect_start == '0) continue;
+      key = $sformatf("%h", f.post.cpl_time);
+      if (!f.post.done || f.post.status != TX_ST_OK || !by_time.exists(key)) begin
+        fail($sformatf("%s: cookie %0d not on the wire, expected /S/ at %s", f.label, f.post.cookie,
+                       mtime_str(f.expect_start)));
+        continue;
+      end
+      w = by_time[key];
+      start = clock_model.now(w.start_cycle)
+            + 96'(w.start_lane) * 96'(byte_time(clock_model.incr_at(w.start_cycle), rate10));
+      if (start != f.expect_start) begin
+        fail($sformatf("%s: /S/ at %s (cycle %0d lane %0d), the first start position at or after the opening is at %s",
+                       f.label, mtime_str(start), w.start_cycle, w.start_lane, mtime_str(f.expect_start)));
+      end else begin
+        $display("%s: %s: /S/ at %s, the first start position of the window", name, f.label, mtime_str(start));
+      end
+    end
+  endfunction
+
+  // Launch-time frames at an opening: a launch time at the opening, the earliest launch time of
+  // the first position whose /S/ is at or after it, the position before that, and a launch time
+  // the rule distance after the opening. With the end of the gap at the close, and one position
+  // past it, in a window of two entries and one across the cycle boundary. Frames without a
+  // launch time of another class wait for their window and start at its first position.
   task automatic test_gate_launch_at_open();
     mtime_t change;
     ul_gate_list l;
     int lengths[4] = '{60, 1496, 1996, 1996};
     bit secure[4] = '{0, 0, 0, 1};
-    string kinds[5] = '{"at the opening", "1 ns after the opening", "ending at the close",
-                        "one position before the opening", "one position past the close"};
+    int waiting_lengths[4] = '{60, 300, 600, 600};
+    string kinds[6] = '{"at the opening", "at the first launch time of the first position",
+                        "at the position before the first", "the rule distance after the opening",
+                        "ending at the close", "one position past the close"};
+    tx_status_e expected[6] = '{TX_ST_GATE, TX_ST_OK, TX_ST_GATE, TX_ST_OK, TX_ST_OK, TX_ST_GATE};
     int count;
     qbv_frame at_close[$];
     mtime_t closes[$];
@@ -1636,10 +1758,13 @@
     tx_macsec_all_scs();
     qbv_rate_from_plusarg();
     qbv_ring(6, 1'b1, 1'b1);
+    qbv_ring(5, 1'b0, 1'b1);
 
-    // Class 6 open from 3 us to 6 us over two entries, and from 8 us to 1 us of the next cycle
-    l = qbv_list(round_us(ns_after(qbv_now(), 20_000)), 10_000, '{8'h40, 8'h00, 8'h40, 8'h41, 8'h00, 8'h40},
-                 '{1_000, 2_000, 1_500, 1_500, 2_000, 2_000});
+    // Class 6 open from 3 us to 6 us over two entries, and from 8 us to 1 us of the next cycle.
+    // Class 5 open from 1.5 us to 2.5 us.
+    l = qbv_list(round_us(ns_after(qbv_now(), 20_000)), 10_000,
+                 '{8'h40, 8'h00, 8'h20, 8'h00, 8'h40, 8'h41, 8'h00, 8'h40},
+                 '{1_000, 500, 1_000, 500, 1_500, 1_500, 2_000, 2_000});
     qbv_install(l, change);
 
     count = 0;
@@ -1650,33 +1775,58 @@
         mtime_t open;
         mtime_t close;
         mtime_t launch;
+        mtime_t first_start;
+        mtime_t low;
+        mtime_t high;
+        mtime_t before_sfd;
         qbv_frame f;
         int cycle_index;
         cycle_index = 2 + count / 2;
         open = ns_after(change, 10_000 * cycle_index + ((count % 2) ? 8_000 : 3_000));
         close = ns_after(open, 3_000);
+        first_start = qbv_first_start(open, low, high, before_sfd);
         case (kind)
           0: launch = open;
-          1: launch = ns_after(open, 1);
-          2: launch = qbv_last_fit(close, bytes);
-          3: launch = qbv_neighbour_sfd(open, -1);
+          1: launch = low;
+          2: launch = before_sfd;
+          3: launch = open + 96'(launch_after_open(clock_model.incr_at(clock_model.cycle_before(open)), rate10));
+          4: launch = qbv_last_fit(close, bytes);
           default: launch = qbv_neighbour_sfd(qbv_last_fit(close, bytes), 1);
         endcase
 
         // Post each frame a few microseconds ahead, to keep the page store free
         qbv_wait_until(ns_after(open, -6_000));
-        qbv_send(6, 1'b1, launch, lengths[size], secure[size], 0, f, (kind < 3) ? TX_ST_OK : TX_ST_GATE,
+        qbv_send(6, 1'b1, launch, lengths[size], secure[size], 0, f, expected[kind],
                  $sformatf("%0d wire bytes %s", bytes, kinds[kind]));
-        $display("%s: %0d wire bytes %s, window %s to %s, launch %s", name, bytes, kinds[kind],
-                 mtime_str(open), mtime_str(close), mtime_str(launch));
-        if (kind == 2) begin
+        if (kind == 1) begin
+          f.opening_case = OPENING_FIRST;
+          f.expect_start = first_start;
+        end
+        if (kind == 2) f.opening_case = OPENING_BEFORE;
+        $display("%s: %0d wire bytes %s, window %s to %s, first /S/ at %s, launch %s", name, bytes,
+                 kinds[kind], mtime_str(open), mtime_str(close), mtime_str(first_start),
+                 mtime_str(launch));
+        if (kind == 4) begin
           at_close.push_back(f);
           closes.push_back(close);
+        end
+
+        // A frame of class 5 posted while its gate is closed waits for the next window
+        if (kind == 1) begin
+          qbv_frame g;
+          mtime_t wait_open;
+          wait_open = ns_after(change, 10_000 * (cycle_index + 1) + 1_500);
+          qbv_wait_until(ns_after(wait_open, -5_500));
+          qbv_send(5, 1'b0, '0, waiting_lengths[size], secure[size], 0, g, TX_ST_OK,
+                   $sformatf("class 5, %0d bytes, waiting for the window at %s", waiting_lengths[size],
+                             mtime_str(wait_open)));
+          g.expect_start = qbv_first_start(wait_open, low, high, before_sfd);
         end
         count++;
       end
     end
     qbv_check_all();
+    qbv_check_starts();
     qbv_check_oper("after the frames");
 
     // Show how near the close the gap of each frame ends
@@ -1694,9 +1844,9 @@
     end
   endtask
 
-  // A window as long as a frame's span plus the margin of the too-long rule passes it, at the
-  // opening for a launch-time frame and at the first position for a best-effort one. A window
-  // 1 ns shorter makes both TOO_LONG.
+  // A window as long as a frame's span plus the margin of the too-long rule passes it at the
+  // first start position whose /S/ is at or after the opening, for a launch-time frame and for
+  // one without a launch time. A window 1 ns shorter makes both TOO_LONG.
   task automatic test_gate_exact_fit();
     mtime_t change;
     int lengths[4] = '{60, 1496, 1996, 1996};
@@ -1721,12 +1871,39 @@
         string text;
         qbv_frame f;
         qbv_frame best_effort;
+        mtime_t open;
+        mtime_t first_start;
+        mtime_t low;
+        mtime_t high;
+        mtime_t before_sfd;
         window = fit_ns - shorter;
         cycle_ns = 2 * window + 6_000;
 
-        // Class 6 and class 5 each open for one window of the cycle
-        l = qbv_list(round_us(ns_after(qbv_now(), 15_000)), cycle_ns, '{8'h40, 8'h00, 8'h20, 8'h00},
-                     '{window, 3_000, window, 3_000});
+        // Class 6 and class 5 each open for one window of the cycle. The base is moved by up to
+        // 63 ns so that the end bound of the first position lies as far after the opening as
+        // the clock allows.
+        begin
+          mtime_t base;
+          longint reach;
+          longint best;
+          base = round_us(ns_after(qbv_now(), 15_000));
+          best = -1;
+          for (int k = 0; k < 64; k++) begin
+            longint cycle;
+            int lane;
+            mtime_t opening;
+            opening = ns_after(base, k + 2 * cycle_ns);
+            first_position_from(clock_model, opening, rate10, tb_top.pcs_tx.phase0, cycle, lane);
+            reach = mtime_diff(end_bound(position_ahead(clock_model, cycle, lane), bytes, rate10, 0), opening);
+            if (reach > best) begin
+              best = reach;
+              l = qbv_list(ns_after(base, k), cycle_ns, '{8'h40, 8'h00, 8'h20, 8'h00},
+                           '{window, 3_000, window, 3_000});
+            end
+          end
+          $display("%s: the end bound of the first position lies %.5f ns after the opening, %.5f ns before the close",
+                   name, units_to_ns(best), real'(window) - units_to_ns(best));
+        end
         qbv_install(l, change);
         qbv_wait_change(change);
         outcome = too_long_for(bytes, rate10, window) ? TX_ST_TOO_LONG : TX_ST_OK;
@@ -1737,10 +1914,20 @@
           fail($sformatf("%s: the model gives %s, so the margin of the too-long rule is not %0d ns", text,
                          outcome.name(), too_long_margin_ns(rate10)));
         end
-        qbv_send(6, 1'b1, ns_after(change, 2 * cycle_ns), lengths[size], secure[size], 0, f, outcome,
-                 {"class 6 at the opening, ", text});
+        open = ns_after(change, 2 * cycle_ns);
+        first_start = qbv_first_start(open, low, high, before_sfd);
+        qbv_send(6, 1'b1, low, lengths[size], secure[size], 0, f, outcome,
+                 {"class 6 at the first position of the window, ", text});
+        if (outcome == TX_ST_OK) f.expect_start = first_start;
+
+        // Post the best-effort frame just after a class 5 window, so that it waits for the next
+        qbv_wait_until(ns_after(change, cycle_ns + 2 * window + 3_000 + 100));
         qbv_send(5, 1'b0, '0, lengths[size], secure[size], 0, best_effort, outcome,
                  {"class 5 best effort, ", text});
+        if (outcome == TX_ST_OK) begin
+          best_effort.expect_start = qbv_first_start(ns_after(change, 2 * cycle_ns + window + 3_000), low,
+                                                     high, before_sfd);
+        end
 
         // The best-effort frame is sent in its first window, or refused, before the next list
         qbv_wait_until(ns_after(change, 4 * cycle_ns));
@@ -1753,6 +1940,141 @@
       end
     end
     qbv_check_all();
+    qbv_check_starts();
+  endtask
+
+  // A list that the engine cannot follow at its fixed delay, for one reason of the list check,
+  // based a whole number of cycles ahead
+  function automatic ul_gate_list qbv_refused_list(list_refusal_e reason, mtime_t base);
+    ul_gate_list l;
+    case (reason)
+      LIST_SHORT_ENTRY:
+        l = qbv_list(base, 10_000, '{8'h20, 8'h40, 8'h00, 8'h20}, '{4_000, GCL_ENTRY_MIN_NS - 1, 3_000, 3_000});
+      LIST_SHORT_CYCLE: l = qbv_list(base, GCL_CYCLE_MIN_NS - 1, '{8'h40}, '{GCL_CYCLE_MIN_NS - 1});
+      default:
+        l = qbv_list(base, 10_000, '{8'h40, 8'h00, 8'h40, 8'h00, 8'h20}, '{5_000, 0, 0, 0, 5_000});
+    endcase
+    return l;
+  endfunction
+
+  // The list just inside the rule for a reason, which the check accepts
+  function automatic ul_gate_list qbv_edge_list(list_refusal_e reason, mtime_t base);
+    ul_gate_list l;
+    case (reason)
+      LIST_SHORT_ENTRY:
+        l = qbv_list(base, 10_000, '{8'h20, 8'h40, 8'h00, 8'h20}, '{4_000, GCL_ENTRY_MIN_NS, 3_000, 3_000});
+      LIST_SHORT_CYCLE: l = qbv_list(base, GCL_CYCLE_MIN_NS, '{8'h40}, '{GCL_CYCLE_MIN_NS});
+      // Zero-length entries that start at the cycle time are not executed
+      default:
+        l = qbv_list(base, 10_000, '{8'h40, 8'h20, 8'h00, 8'h40, 8'h00}, '{5_000, 5_000, 0, 0, 0});
+    endcase
+    return l;
+  endfunction
+
+  // Commits of lists that the engine cannot follow are refused with ERROR and its interrupt. The
+  // list in force keeps running: the OPER registers and entries read it back and frames keep
+  // leaving under its windows, across the time the refused list would have started. +reason
+  // picks entry, cycle or zeros, and all by default. The list just inside each rule is taken.
+  task automatic test_gcl_commit_refused();
+    mtime_t change;
+    ul_gate_list running;
+    list_refusal_e reasons[$];
+    string which;
+    set_memory_random(0);
+    qbv_start();
+    tx_macsec_all_scs();
+    qbv_rate_from_plusarg();
+    qbv_ring(6, 1'b1, 1'b1);
+    qbv_ring(5, 1'b0, 1'b1);
+    tb_top.sw.csr_write(REG_IRQ_SYS_MASK, 32'(1 << IRQ_SYS_GCL_ERROR));
+    which = "all";
+    void'($value$plusargs("reason=%s", which));
+    if (which == "entry" || which == "all") reasons.push_back(LIST_SHORT_ENTRY);
+    if (which == "cycle" || which == "all") reasons.push_back(LIST_SHORT_CYCLE);
+    if (which == "zeros" || which == "all") reasons.push_back(LIST_ZERO_RUN);
+    if (reasons.size() == 0) fail($sformatf("+reason=%s names no reason of the list check", which));
+
+    // Class 6 open in the first half of each 10 us cycle, class 5 in the second
+    running = qbv_list(round_us(ns_after(qbv_now(), 15_000)), 10_000, '{8'h40, 8'h20}, '{5_000, 5_000});
+    qbv_install(running, change);
+    qbv_wait_change(change);
+    qbv_check_oper("first list running");
+
+    foreach (reasons[r]) begin
+      ul_gate_list bad;
+      mtime_t base;
+      mtime_t cycle_start;
+      qbv_frame f;
+      base = ul_gate_schedule::first_boundary(running, ns_after(qbv_now(), 20_000));
+      bad = qbv_refused_list(reasons[r], base);
+      $display("%s: %s, model %s", name, bad.describe(), bad.refusal().name());
+      qbv_load(bad);
+      qbv_commit_refused(bad);
+      qbv_check_oper($sformatf("after the commit refused for %s", reasons[r].name()));
+
+      // Frames across the base of the refused list follow the list in force
+      for (int k = 0; k < 3; k++) begin
+        cycle_start = ns_after(base, 10_000 * k);
+        qbv_send(6, 1'b1, launch_for_start(ns_after(cycle_start, 1_000)), 400, 1'b1, 0, f, TX_ST_OK,
+                 $sformatf("class 6 open in the list in force, cycle %0d after the refused base", k));
+        qbv_send(6, 1'b1, ns_after(cycle_start, 7_000), 400, 1'b1, 0, f, TX_ST_GATE,
+                 $sformatf("class 6 closed in the list in force, cycle %0d after the refused base", k));
+        qbv_send(5, 1'b0, '0, 600, 1'b0, 0, f, TX_ST_OK, $sformatf("class 5, round %0d", k));
+      end
+      qbv_wait_until(ns_after(base, 31_000));
+      qbv_check_oper($sformatf("past the base of the list refused for %s", reasons[r].name()));
+    end
+    // An admin write while a long list is being checked cancels the commit, unless the check
+    // has already refused it. Exactly one of CANCELLED and ERROR is set.
+    begin
+      ul_gate_list bad;
+      logic [7:0] gates[$];
+      longint unsigned intervals[$];
+      logic [31:0] status;
+      logic [31:0] value;
+      logic [1:0] resp;
+      for (int n = 0; n < GCL_ENTRIES; n++) begin
+        gates.push_back((n % 2) ? 8'h20 : 8'h40);
+        intervals.push_back(100);
+      end
+      bad = qbv_list(ul_gate_schedule::first_boundary(running, ns_after(qbv_now(), 20_000)),
+                     100 * (GCL_ENTRIES - 1) + GCL_ENTRY_MIN_NS - 1, gates, intervals);
+      qbv_load(bad);
+      tb_top.csr.write(REG_GCL_COMMIT, 1, resp);
+      qbv_sched.refuse(clock_model.now(tb_top.csr.write_cycle + QBV_COMMIT_DELAY + AHEAD_CYCLES),
+                       clock_model.now(tb_top.csr.write_cycle + QBV_REFUSE_CYCLES + AHEAD_CYCLES));
+      tb_top.sw.csr_read(REG_GCL_ADMIN_GATES, value);
+      tb_top.sw.csr_write(REG_GCL_ADMIN_GATES, value);
+      repeat (QBV_REFUSE_CYCLES + 20) @(posedge clk);
+      tb_top.sw.csr_read(REG_GCL_STATUS, status);
+      $display("%s: admin write during the check of %s: GCL_STATUS %08h", name, bad.describe(), status);
+      if (resp !== AXI_RESP_OKAY || status[GCL_STATUS_CANCELLED] == status[GCL_STATUS_ERROR] || status[GCL_STATUS_PENDING]) begin
+        fail($sformatf("admin write while a commit is checked: response %0d, GCL_STATUS %08h, expected exactly one of CANCELLED and ERROR and no change pending",
+                       resp, status));
+      end
+      tb_top.sw.csr_write(REG_GCL_STATUS, 32'((1 << GCL_STATUS_ERROR) | (1 << GCL_STATUS_CANCELLED)));
+      tb_top.sw.csr_write(REG_IRQ_SYS_CAUSE, 32'((1 << IRQ_SYS_GCL_ERROR) | (1 << IRQ_SYS_GCL_CANCEL)));
+      qbv_check_oper("after the admin write during the check");
+    end
+    qbv_check_all();
+
+    // The list just inside each rule is taken and runs. A zero-length last entry that starts
+    // before the cycle time runs up to it, so it is not too short.
+    foreach (reasons[r]) begin
+      ul_gate_list edge_lists[$];
+      mtime_t base;
+      base = ul_gate_schedule::first_boundary(running, ns_after(qbv_now(), 20_000));
+      edge_lists.push_back(qbv_edge_list(reasons[r], base));
+      if (reasons[r] == LIST_ZERO_RUN) edge_lists.push_back(qbv_list(base, 10_000, '{8'h40, 8'h20}, '{5_000, 0}));
+      foreach (edge_lists[e]) begin
+        if (edge_lists[e].refusal() != LIST_ACCEPTED) fail($sformatf("the model refuses the edge list %s", edge_lists[e].describe()));
+        edge_lists[e].base = ul_gate_schedule::first_boundary(running, ns_after(qbv_now(), 20_000));
+        qbv_install(edge_lists[e], change);
+        qbv_wait_change(change);
+        qbv_check_oper($sformatf("edge list of %s running", reasons[r].name()));
+        running = edge_lists[e];
+      end
+    end
   endtask
 
   // A list change while launch-time frames are pending. Launch-time frames of one round never
@@ -1983,6 +2305,15 @@
       mtime_t next_launch;
       bit stepped;
       l = qbv_random_list();
+
+      // One list in three follows a commit that the list check refuses
+      if ($urandom_range(2) == 0) begin
+        ul_gate_list bad;
+        bad = qbv_refused_list(list_refusal_e'(1 + $urandom_range(2)), l.base);
+        qbv_load(bad);
+        qbv_commit_refused(bad);
+        qbv_check_oper($sformatf("list %0d, after a refused commit", n));
+      end
       qbv_install_clear(l, change);
       $display("%s: list %0d, change at %s", name, n, mtime_str(change));
       window_end = ns_after(change, 120_000);
@@ -2438,8 +2769,15 @@
     return n;
   endfunction
 
-  // A random list: 1 to 128 entries, cycle 1 us to 1 ms, some entries shorter than a frame
+  // A random list that the list check accepts
   function automatic ul_gate_list qbv_random_list();
+    ul_gate_list l;
+    do l = qbv_random_shape(); while (l.refusal() != LIST_ACCEPTED);
+    return l;
+  endfunction
+
+  // A random list: 1 to 128 entries, cycle 1 us to 1 ms, some entries shorter than a frame
+  function automatic ul_gate_list qbv_random_shape();
     ul_gate_list l;
     int length;
     longint unsigned cycle_ns;
@@ -2471,8 +2809,8 @@
       for (int c = 0; c < NUM_CLASSES; c++) g[c] = int'($urandom_range(99)) < share[c];
       l.gates[n] = g;
       mean = cycle_ns / longint'(length);
-      l.interval_ns[n] = ($urandom_range(4) == 0) ? longint'($urandom_range(600))
-                       : 1 + longint'($urandom_range(int'(2 * mean)));
+      l.interval_ns[n] = ($urandom_range(4) == 0) ? GCL_ENTRY_MIN_NS + longint'($urandom_range(600))
+                       : GCL_ENTRY_MIN_NS + longint'($urandom_range(int'(2 * mean)));
     end
     // The base is a future time on the microsecond grid, or a past one on an odd grid whose
     // first boundary after the commit is as near, so that no run waits a whole long cycle
