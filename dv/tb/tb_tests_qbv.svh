@@ -2340,14 +2340,21 @@
             if (next_launch < ns_after(qbv_now(), 6_000)) next_launch = ns_after(qbv_now(), 6_000);
             launch = mtime_add(next_launch, longint'($urandom) <<< 4);
 
-            // Put one launch time in four at the next opening of its class. A class that is
-            // always open has none, so the others catch up while they fall behind that share.
+            // Put one launch time in four at the next opening of its class, alternately at the
+            // opening itself and at the first launch time of the first position whose /S/ is at
+            // or after it. A class that is always open has none, so the others catch up while
+            // they fall behind that share.
             if (qbv_enabled[c]) gated_launches++;
             if (qbv_enabled[c] && 4 * at_openings < gated_launches) begin
               mtime_t opening;
               opening = qbv_sched.next_opening(c, next_launch, ns_after(window_end, -20_000));
               if (opening < ns_after(window_end, -20_000)) begin
                 launch = opening;
+                if (at_openings % 2) begin
+                  mtime_t high;
+                  mtime_t before_sfd;
+                  void'(qbv_first_start(opening, launch, high, before_sfd));
+                end
                 next_launch = opening;
                 at_openings++;
               end
