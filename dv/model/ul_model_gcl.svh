@@ -23,8 +23,13 @@
   // Shortest executed entry and shortest cycle a commit accepts
   localparam longint GCL_ENTRY_MIN_NS = 8;
   localparam longint GCL_CYCLE_MIN_NS = 22;
-  // Cycles from a refused commit's write until ERROR is set, at most
-  localparam longint GCL_REFUSE_CYCLES = 275;
+  // List check of a commit written in cycle w: it ends in w + 274, so an admin write or a commit
+  // that completes by w + 272 still cancels or replaces the change. A refused list sets ERROR
+  // in w + 276 and IRQ_SYS_CAUSE[2] in w + 277.
+  localparam longint GCL_CHECK_END = 274;
+  localparam longint GCL_CHECK_LAST_CANCEL = 272;
+  localparam longint GCL_REFUSE_ERROR = 276;
+  localparam longint GCL_REFUSE_CAUSE = 277;
 
   // Outcome of the list check at a commit. Every executed entry of zero length is too short,
   // and such entries are told apart from other short ones only for the tests.
@@ -35,8 +40,10 @@
     LIST_ZERO_RUN
   } list_refusal_e;
 
-  // Cycles from a clock step reaching time ahead until settling falls, at most
-  localparam longint GCL_SETTLE_CYCLES = 384;
+  // Cycles from a clock step reaching time ahead until settling falls, at most, without a slew
+  localparam longint GCL_SETTLE_CYCLES = 760;
+  // Cycles after such a step in which outcomes of Qbv classes are not defined exactly
+  localparam longint GCL_SETTLE_DECISIONS = 770;
   // Gates read closed, and cycle starts can be late, this long after a cancel or replace of a
   // change whose time was known, in ns of time ahead
   localparam longint GCL_DISTURB_NS = 40;
@@ -222,10 +229,6 @@
         reach += run;
       end
       return LIST_ACCEPTED;
-    endfunction
-
-    function bit hard_to_follow();
-      return refusal() != LIST_ACCEPTED;
     endfunction
 
     function string describe();
@@ -618,20 +621,6 @@
       return close_after(cls, from, to + 1) > to;
     endfunction
 
-    // The engine may report an earlier entry than the true one near a list it cannot follow,
-    // or after a last cycle cut or extended to less than it can follow
-    function bit lagging_at(mtime_t t);
-      for (int i = 0; i < lists.size(); i++) begin
-        mtime_t window_end;
-        window_end = (i + 1 < changes.size()) ? changes[i+1] + 96'(64'd2_000 << 32) : '1;
-        if (t >= changes[i] && t < window_end && lists[i].hard_to_follow()) return 1;
-        if (i + 1 < changes.size() && t >= changes[i] && t < window_end) begin
-          if (changes[i+1] - last_cycle_start(i) < {64'(GCL_CYCLE_MIN_NS), 32'h0}) return 1;
-        end
-      end
-      return 0;
-    endfunction
-
     // Gates read closed for a few cycles after a cancel or replace of a known change
     function bit disturbed_near(mtime_t t);
       foreach (disturbs[i]) begin
@@ -684,7 +673,8 @@
     // Gate check of a frame at a start position: a window of its class holds the /S/ of the
     // position and closes at or after the end bound E. start is the /S/ wire time, sfd the
     // SFD time and ahead the time ahead T of the decision. loose is set when GATE is also a
-    // valid outcome, because the engine falls behind or reads closed after a cancel.
+    // valid outcome, because the engine reads closed after a cancel. Every list that a commit
+    // accepts is followed at the fixed delay, also across a cut last cycle.
     function tx_status_e decide(int cls, mtime_t start, mtime_t sfd, mtime_t ahead, int bytes,
                                 bit rate10, longint slew_ns, output bit loose, output string why);
       mtime_t stop;
@@ -700,7 +690,7 @@
         return TX_ST_TOO_LONG;
       end
       first = {start[95:32], 32'h0};
-      if (lagging_at(first) || disturbed_near(ahead)) loose = 1;
+      if (disturbed_near(ahead)) loose = 1;
       close = window_close(cls, first, stop + 1);
       if (close == first) begin
         why = $sformatf("gate of class %0d closed at %s, the ns of the /S/ at %s (SFD %s)",

@@ -57,10 +57,8 @@
   int qbv_decisions_checked;
   int qbv_bytes_checked;
 
-  // Response of a GCL_COMMIT that the list check refuses, and the most cycles from its write
-  // until ERROR reads back
+  // Response of a GCL_COMMIT that the list check refuses
   localparam logic [1:0] QBV_REFUSE_RESP = AXI_RESP_OKAY;
-  localparam longint QBV_REFUSE_CYCLES = GCL_REFUSE_CYCLES;
   // Cycles from the commit's data handshake to the time ahead that sets its reference time
   localparam int QBV_COMMIT_DELAY = 2;
   // Cycles from a GCL_ADMIN_GATES write to the time ahead the engine compares it with, and to
@@ -74,7 +72,7 @@
   localparam longint QBV_RESPONSE_MAX = 656 + 4 + AHEAD_CYCLES + 4;
   // Cycles after a step reaches time ahead in which a Qbv class may still take no decision:
   // settling plus the 9 cycles after it falls
-  localparam longint QBV_SETTLE_MAX = GCL_SETTLE_CYCLES + 9;
+  localparam longint QBV_SETTLE_MAX = GCL_SETTLE_DECISIONS;
 
   // Tests of this group, one process each
   `TB_TEST(qbv_gate)
@@ -224,58 +222,67 @@
     if (!status[GCL_STATUS_PENDING]) fail($sformatf("GCL_STATUS %08h right after the commit, PENDING not set", status));
   endtask
 
-  // Commit a loaded list that the list check refuses. The write is answered with OKAY, and
-  // ERROR and IRQ_SYS_CAUSE[2] are set within 275 cycles, with irq_sys when the cause is
-  // unmasked. The commit still replaces a change that is not locked, so none is pending after
-  // it, and the list in force keeps running.
+  // Cycle from which irq_sys stays high, watched from the current cycle up to a limit, -1 when
+  // it does not rise. A drop after the rise counts as a failure of the caller's check.
+  task automatic qbv_watch_irq(longint limit, output longint rise, output bit dropped);
+    rise = -1;
+    dropped = 0;
+    while (tb_top.cycle <= limit) begin
+      @(posedge clk);
+      if (irq_sys_level() === 1'b1 && rise < 0) rise = tb_top.cycle;
+      if (irq_sys_level() !== 1'b1 && rise >= 0) dropped = 1;
+    end
+  endtask
+
+  // Commit a loaded list that the list check refuses. The write is answered with OKAY, the check
+  // ends in cycle w + 274, ERROR is set in w + 276 and IRQ_SYS_CAUSE[2] in w + 277, which raises
+  // irq_sys with the cause unmasked. The commit still replaces a change that is not locked, so
+  // none is pending after it, and the list in force keeps running.
   task automatic qbv_commit_refused(ul_gate_list l);
     logic [1:0] resp;
     logic [31:0] status;
     logic [31:0] cause;
+    logic [31:0] mask;
     longint write_cycle;
+    longint rise;
+    bit dropped;
     list_refusal_e reason;
     bit was_pending;
     int errors_before;
     errors_before = errors + tb_top.sw.errors;
     reason = l.refusal();
     if (reason == LIST_ACCEPTED) fail($sformatf("the model accepts %s, the test needs a refused list", l.describe()));
+
+    // Unmask the cause, with every other cause clear, so that irq_sys shows when it is set
+    tb_top.sw.csr_read(REG_IRQ_SYS_MASK, mask);
+    tb_top.sw.csr_write(REG_IRQ_SYS_MASK, mask | 32'(1 << IRQ_SYS_GCL_ERROR));
+    tb_top.sw.csr_write(REG_IRQ_SYS_CAUSE, '1);
     tb_top.csr.write(REG_GCL_COMMIT, 1, resp);
     write_cycle = tb_top.csr.write_cycle;
     qbv_sched.refuse(clock_model.now(write_cycle + QBV_COMMIT_DELAY + AHEAD_CYCLES),
-                     clock_model.now(write_cycle + QBV_REFUSE_CYCLES + AHEAD_CYCLES));
-    was_pending = qbv_sched.pending(clock_model.now(write_cycle + QBV_REFUSE_CYCLES + AHEAD_CYCLES));
+                     clock_model.now(write_cycle + GCL_CHECK_END + AHEAD_CYCLES));
+    was_pending = qbv_sched.pending(clock_model.now(write_cycle + GCL_CHECK_END + AHEAD_CYCLES));
     if (resp !== QBV_REFUSE_RESP) begin
       fail($sformatf("GCL_COMMIT of a list refused for %s returned %0d, expected %0d", reason.name(), resp,
                      QBV_REFUSE_RESP));
     end
-    // Poll until ERROR, and read once more at the bound so that a late refusal shows as such
-    forever begin
-      longint read_cycle;
-      read_cycle = tb_top.cycle;
-      tb_top.sw.csr_read(REG_GCL_STATUS, status);
-      if (status[GCL_STATUS_ERROR]) begin
-        if (read_cycle > write_cycle + QBV_REFUSE_CYCLES) begin
-          fail($sformatf("commit of a list refused for %s: ERROR first seen by a read that started %0d cycles after the write, bound %0d",
-                         reason.name(), read_cycle - write_cycle, QBV_REFUSE_CYCLES));
-        end
-        break;
-      end
-      if (read_cycle > write_cycle + QBV_REFUSE_CYCLES) break;
-    end
-    $display("%s: commit in cycle %0d refused for %s, GCL_STATUS %08h in cycle %0d (%s)", name, write_cycle,
-             reason.name(), status, tb_top.cycle, l.describe());
-    if (!status[GCL_STATUS_ERROR]) begin
-      fail($sformatf("commit of a list refused for %s: GCL_STATUS %08h %0d cycles after the write, ERROR not set",
-                     reason.name(), status, tb_top.cycle - write_cycle));
-    end
-    if (status[GCL_STATUS_PENDING] != was_pending) begin
-      fail($sformatf("commit of a list refused for %s: GCL_STATUS %08h, PENDING should be %0d", reason.name(),
-                     status, was_pending));
-    end
+    qbv_watch_irq(write_cycle + GCL_REFUSE_CAUSE + 8, rise, dropped);
+    tb_top.sw.csr_read(REG_GCL_STATUS, status);
     tb_top.sw.csr_read(REG_IRQ_SYS_CAUSE, cause);
-    if (!cause[IRQ_SYS_GCL_ERROR] || irq_sys_level() !== 1'b1) begin
-      fail($sformatf("commit of a list refused for %s: IRQ_SYS_CAUSE %08h, irq_sys %b", reason.name(), cause,
-                     irq_sys_level()));
+    $display("%s: commit in cycle %0d refused for %s, irq_sys from cycle %0d, GCL_STATUS %08h, IRQ_SYS_CAUSE %08h (%s)",
+             name, write_cycle, reason.name(), rise, status, cause, l.describe());
+    if (rise != write_cycle + GCL_REFUSE_CAUSE || dropped) begin
+      fail($sformatf("commit in cycle %0d of a list refused for %s: irq_sys rises in cycle %0d%s, expected cycle %0d",
+                     write_cycle, reason.name(), rise, dropped ? " and drops again" : "",
+                     write_cycle + GCL_REFUSE_CAUSE));
+    end
+    if (!status[GCL_STATUS_ERROR] || status[GCL_STATUS_CANCELLED] || status[GCL_STATUS_PENDING] != was_pending) begin
+      fail($sformatf("commit of a list refused for %s: GCL_STATUS %08h, expected ERROR, no CANCELLED and PENDING %0d",
+                     reason.name(), status, was_pending));
+    end
+    if (cause != 32'(1 << IRQ_SYS_GCL_ERROR)) begin
+      fail($sformatf("commit of a list refused for %s: IRQ_SYS_CAUSE %08h, expected the gate-list error alone",
+                     reason.name(), cause));
     end
 
     // Clear the status bit and the cause, which drops the interrupt
@@ -287,6 +294,7 @@
       fail($sformatf("after clearing: GCL_STATUS %08h, IRQ_SYS_CAUSE %08h, irq_sys %b", status, cause,
                      irq_sys_level()));
     end
+    tb_top.sw.csr_write(REG_IRQ_SYS_MASK, mask);
     if (errors + tb_top.sw.errors == errors_before) qbv_refusals.push_back(reason);
   endtask
 
@@ -2024,37 +2032,94 @@
       qbv_wait_until(ns_after(base, 31_000));
       qbv_check_oper($sformatf("past the base of the list refused for %s", reasons[r].name()));
     end
-    // An admin write while a long list is being checked cancels the commit, unless the check
-    // has already refused it. Exactly one of CANCELLED and ERROR is set.
+    // An admin write that completes by cycle w + 272 cancels a commit under check, and a later
+    // one leaves it to be refused. The edge is aimed at twice, and each outcome is judged from
+    // the cycle in which the write actually completed.
+    begin
+      int lag;
+      int edge_hits[2];
+      lag = 3;
+      edge_hits = '{0, 0};
+      for (int target = GCL_CHECK_LAST_CANCEL - 1; target <= GCL_CHECK_LAST_CANCEL + 2; target++) begin
+        ul_gate_list bad;
+        logic [31:0] status;
+        logic [31:0] cause;
+        logic [31:0] value;
+        logic [1:0] resp;
+        longint commit_cycle;
+        longint offset;
+        bit cancels;
+        bad = qbv_refused_list(reasons[0], ul_gate_schedule::first_boundary(running, ns_after(qbv_now(), 20_000)));
+        qbv_load(bad);
+        tb_top.sw.csr_read(REG_GCL_ADMIN_GATES, value);
+        tb_top.sw.csr_write(REG_IRQ_SYS_CAUSE, '1);
+        tb_top.csr.write(REG_GCL_COMMIT, 1, resp);
+        commit_cycle = tb_top.csr.write_cycle;
+        qbv_sched.refuse(clock_model.now(commit_cycle + QBV_COMMIT_DELAY + AHEAD_CYCLES),
+                         clock_model.now(commit_cycle + GCL_CHECK_END + AHEAD_CYCLES));
+        while (tb_top.cycle < commit_cycle + target - 1 - lag) @(posedge clk);
+        tb_top.sw.csr_write(REG_GCL_ADMIN_GATES, value);
+        offset = tb_top.csr.write_cycle - commit_cycle;
+        lag = int'(offset) - (target - lag);
+        cancels = offset <= GCL_CHECK_LAST_CANCEL;
+        if (offset == GCL_CHECK_LAST_CANCEL || offset == GCL_CHECK_LAST_CANCEL + 1) edge_hits[cancels ? 0 : 1]++;
+        repeat (GCL_REFUSE_CAUSE + 10 - offset) @(posedge clk);
+        tb_top.sw.csr_read(REG_GCL_STATUS, status);
+        tb_top.sw.csr_read(REG_IRQ_SYS_CAUSE, cause);
+        $display("%s: admin write %0d cycles after the commit of a refused list: GCL_STATUS %08h, IRQ_SYS_CAUSE %08h",
+                 name, offset, status, cause);
+        if (status[GCL_STATUS_CANCELLED] != cancels || status[GCL_STATUS_ERROR] == cancels || status[GCL_STATUS_PENDING]
+            || cause[IRQ_SYS_GCL_CANCEL] != cancels || cause[IRQ_SYS_GCL_ERROR] == cancels) begin
+          fail($sformatf("admin write %0d cycles after the commit of a refused list: GCL_STATUS %08h, IRQ_SYS_CAUSE %08h, expected %s",
+                         offset, status, cause, cancels ? "CANCELLED alone" : "ERROR alone"));
+        end
+        tb_top.sw.csr_write(REG_GCL_STATUS, 32'((1 << GCL_STATUS_ERROR) | (1 << GCL_STATUS_CANCELLED)));
+        tb_top.sw.csr_write(REG_IRQ_SYS_CAUSE, '1);
+      end
+      if (edge_hits[0] == 0 || edge_hits[1] == 0) begin
+        fail($sformatf("the admin writes did not complete in cycles w + %0d and w + %0d", GCL_CHECK_LAST_CANCEL,
+                       GCL_CHECK_LAST_CANCEL + 1));
+      end
+      qbv_check_oper("after the admin writes during the check");
+    end
+
+    // A second commit during the check replaces the first, which then sets no ERROR. Any admin
+    // write between them would cancel, so the same refused list is committed twice, and only the
+    // second check raises the interrupt.
     begin
       ul_gate_list bad;
-      logic [7:0] gates[$];
-      longint unsigned intervals[$];
       logic [31:0] status;
-      logic [31:0] value;
+      logic [31:0] cause;
       logic [1:0] resp;
-      for (int n = 0; n < GCL_ENTRIES; n++) begin
-        gates.push_back((n % 2) ? 8'h20 : 8'h40);
-        intervals.push_back(100);
-      end
-      bad = qbv_list(ul_gate_schedule::first_boundary(running, ns_after(qbv_now(), 20_000)),
-                     100 * (GCL_ENTRIES - 1) + GCL_ENTRY_MIN_NS - 1, gates, intervals);
+      longint first_cycle;
+      longint second_cycle;
+      longint rise;
+      bit dropped;
+      bad = qbv_refused_list(reasons[$], ul_gate_schedule::first_boundary(running, ns_after(qbv_now(), 20_000)));
       qbv_load(bad);
+      tb_top.sw.csr_write(REG_IRQ_SYS_CAUSE, '1);
       tb_top.csr.write(REG_GCL_COMMIT, 1, resp);
-      qbv_sched.refuse(clock_model.now(tb_top.csr.write_cycle + QBV_COMMIT_DELAY + AHEAD_CYCLES),
-                       clock_model.now(tb_top.csr.write_cycle + QBV_REFUSE_CYCLES + AHEAD_CYCLES));
-      tb_top.sw.csr_read(REG_GCL_ADMIN_GATES, value);
-      tb_top.sw.csr_write(REG_GCL_ADMIN_GATES, value);
-      repeat (QBV_REFUSE_CYCLES + 20) @(posedge clk);
+      first_cycle = tb_top.csr.write_cycle;
+      qbv_sched.refuse(clock_model.now(first_cycle + QBV_COMMIT_DELAY + AHEAD_CYCLES),
+                       clock_model.now(first_cycle + GCL_CHECK_END + AHEAD_CYCLES));
+      repeat (100) @(posedge clk);
+      tb_top.csr.write(REG_GCL_COMMIT, 1, resp);
+      second_cycle = tb_top.csr.write_cycle;
+      qbv_sched.refuse(clock_model.now(second_cycle + QBV_COMMIT_DELAY + AHEAD_CYCLES),
+                       clock_model.now(second_cycle + GCL_CHECK_END + AHEAD_CYCLES));
+      qbv_watch_irq(second_cycle + GCL_REFUSE_CAUSE + 8, rise, dropped);
       tb_top.sw.csr_read(REG_GCL_STATUS, status);
-      $display("%s: admin write during the check of %s: GCL_STATUS %08h", name, bad.describe(), status);
-      if (resp !== AXI_RESP_OKAY || status[GCL_STATUS_CANCELLED] == status[GCL_STATUS_ERROR] || status[GCL_STATUS_PENDING]) begin
-        fail($sformatf("admin write while a commit is checked: response %0d, GCL_STATUS %08h, expected exactly one of CANCELLED and ERROR and no change pending",
-                       resp, status));
+      tb_top.sw.csr_read(REG_IRQ_SYS_CAUSE, cause);
+      $display("%s: refused list committed in cycles %0d and %0d: irq_sys from cycle %0d, GCL_STATUS %08h, IRQ_SYS_CAUSE %08h",
+               name, first_cycle, second_cycle, rise, status, cause);
+      if (rise != second_cycle + GCL_REFUSE_CAUSE || dropped || !status[GCL_STATUS_ERROR]
+          || status[GCL_STATUS_PENDING] || status[GCL_STATUS_CANCELLED]) begin
+        fail($sformatf("refused list committed in cycles %0d and %0d: irq_sys from cycle %0d, GCL_STATUS %08h, expected ERROR from the second check alone (cycle %0d)",
+                       first_cycle, second_cycle, rise, status, second_cycle + GCL_REFUSE_CAUSE));
       end
-      tb_top.sw.csr_write(REG_GCL_STATUS, 32'((1 << GCL_STATUS_ERROR) | (1 << GCL_STATUS_CANCELLED)));
-      tb_top.sw.csr_write(REG_IRQ_SYS_CAUSE, 32'((1 << IRQ_SYS_GCL_ERROR) | (1 << IRQ_SYS_GCL_CANCEL)));
-      qbv_check_oper("after the admin write during the check");
+      tb_top.sw.csr_write(REG_GCL_STATUS, 32'(1 << GCL_STATUS_ERROR));
+      tb_top.sw.csr_write(REG_IRQ_SYS_CAUSE, '1);
+      qbv_check_oper("after a refused commit replaced by another");
     end
     qbv_check_all();
 
