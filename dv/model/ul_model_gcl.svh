@@ -40,10 +40,13 @@
     LIST_ZERO_RUN
   } list_refusal_e;
 
-  // Cycles from a clock step reaching time ahead until settling falls, at most, without a slew
-  localparam longint GCL_SETTLE_CYCLES = 760;
+  // Cycles from a clock step reaching time ahead until settling falls, at most
+  localparam longint GCL_SETTLE_CYCLES = 384;
   // Cycles after such a step in which outcomes of Qbv classes are not defined exactly
-  localparam longint GCL_SETTLE_DECISIONS = 770;
+  localparam longint GCL_SETTLE_DECISIONS = 393;
+  // A window open across the cycle start at which the engine ends its catch-up after a step
+  // opens at that cycle start, which lies less than 1 us after the lead time plus 256 ns
+  localparam longint GCL_RESTART_REACH_NS = GCL_LEAD_NS + 256 + 1_000;
   // Gates read closed, and cycle starts can be late, this long after a cancel or replace of a
   // change whose time was known, in ns of time ahead
   localparam longint GCL_DISTURB_NS = 40;

@@ -844,6 +844,16 @@
                                         f.wire_length, rate10, 0, loose_late, why_late));
           qbv_sched.use_late = 0;
           loose |= loose_late;
+
+          // After a step or a set, a window open across the cycle start at which the engine
+          // ends its catch-up opens at that cycle start, so GATE is also valid for a /S/ shortly
+          // after the change
+          foreach (qbv_adjustments[k]) begin
+            mtime_t stepped_to;
+            if (qbv_adjustments[k].kind == "rate") continue;
+            stepped_to = clock_model.now(qbv_adjustments[k].ahead_cycle);
+            if (start >= stepped_to && start < ns_after(stepped_to, GCL_RESTART_REACH_NS)) loose = 1;
+          end
         end else begin
           status = TX_ST_OK;
           other = status;
