@@ -912,7 +912,8 @@
   endfunction
 
   // Every launch-time frame sent leaves within the launch bound: a quarter increment at
-  // 25 Gb/s, and 2.24 ns scaled by the rate at 10 Gb/s
+  // 25 Gb/s, and at 10 Gb/s half the largest distance between positions, the lane-0 position
+  // of a word and the lane-4 position of the word three cycles later
   function automatic void qbv_check_launch_bound();
     foreach (qbv_frames[i]) begin
       tb_tx_post p;
@@ -924,7 +925,7 @@
       distance = mtime_diff(p.cpl_time, p.launch_time);
       if (distance < 0) distance = -distance;
       incr = longint'(clock_model.incr_at(clock_model.cycle_before(p.cpl_time)));
-      bound = rate10 ? (incr * 7) / 8 + 1 : incr - 6 * (incr / 8);
+      bound = rate10 ? (3 * incr - 4 * longint'(byte_time(incr_t'(incr), 1'b1)) + 1) / 2 : incr - 6 * (incr / 8);
       if (distance > qbv_worst_launch) qbv_worst_launch = distance;
       if (distance > bound) begin
         fail($sformatf("cookie %0d: SFD %.5f ns from its launch time, bound %.5f ns", p.cookie,
