@@ -1418,6 +1418,31 @@ module tb_txsched;
     $display("tb_txsched: %0d releases checked against the gates", gate_checked);
   endtask
 
+  // Launch-time frames on the always-open Qbv class, whose close lies beyond the compare width
+  task automatic run_gate_always(int count);
+    flat_t at;
+    setup_gates();
+    cfg.launch_enable <= 8'hF2;
+    wait_cycles(2);
+    at = now_ahead() + ns_to_flat(3000);
+    for (int i = 0; i < count; i++) begin
+      int len;
+      len = $urandom_range(60, 1500);
+
+      // Space the launch times so that they fall on both halves of the 2^18 ns close window
+      at  = at + ns_to_flat($urandom_range(20_000, 90_000)) + random_fraction();
+      post(1, make_frame(len, 1, 1'b0, 1'b1, at, i), expect_launch(1, len + int'(PLAIN_OVERHEAD), at
+           ));
+      while (at > now_ahead() + ns_to_flat(
+          rate10 ? 12000 : 6000
+      )) begin
+        @(posedge clk);
+      end
+    end
+    wait_drained();
+    $display("tb_txsched: %0d launch-time frames on the always-open class", count);
+  endtask
+
   // Frames due while the list settles wait, then complete as late; other classes go on
   task automatic run_settle();
     flat_t at;
@@ -2058,6 +2083,7 @@ module tb_txsched;
       "backpressure": run_backpressure();
       "random":       run_random(count);
       "gate":         run_gate(count);
+      "gate_always":  run_gate_always(count);
       "settle":       run_settle();
       "shaper":       run_shaper(count);
       "hold":         run_hold(count);
