@@ -92,12 +92,18 @@ def prove_equivalent(row, top, workdir, args):
         return "error", f"{top} does not read {row[2]} directly"
     boxes = " ".join(f"--blackboxed-module {module}" for module, path in sorted(modules.items())
                      if module not in read and path != row[2])
+    # Read a constant index past an array end as a warning, which the simulator accepts, so that a
+    # fault that adds a generate iteration can be checked. The shipped sources pass lint with
+    # this check as an error, so it changes nothing on the gold side. Arrays are read as
+    # registers and not as memories, because a memory write past the end wraps onto entry 0,
+    # where the language drops it.
     sections = []
     for name, root in (("gold", os.getcwd()), ("gate", workdir)):
         files = " ".join(unit_sources(root, unit, top))
         # Match flops by name and compare their next-state logic
         sections.append(f"[{name}]\nplugin -i slang\n"
-                        f"read_slang -I {root}/include {files} --top {top} {boxes}\n"
+                        f"read_slang -I {root}/include {files} --top {top} {boxes} "
+                        f"-Wno-error=index-oob --no-implicit-memories\n"
                         f"prep -top {top}\nflatten\nmemory_map\ndffunmap\nopt_clean -purge\n")
     config = os.path.join(proof, f"row{number}.eqy")
     with open(config, "w") as handle:
