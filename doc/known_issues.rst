@@ -40,7 +40,8 @@ Verification gaps
 -----------------
 
 - One mutant row is waived (36 in ``ul_txsched_gcl_change``), with its reason in ``dv/mutants/waived.tsv``. Its fault only makes a change time known 69 cycles later, within the bound of 420 cycles that the specification gives, which no test from the model can observe. Rows 23 and 27 in ``ul_secy_rx_parse`` change the parse state only between frames, where the receive MAC never delivers a word, so they are caught by a bound assertion on the parse state and not by a difference at the ports.
-- The second draw of mutant rows (32 to 43) fell on the gate-list engine, the credit-based shaper and the counter bank. No mutant row lies in ``ul_txsched_gate``, the counter paths of the SecYs or the time pins of ``ul_phc``.
+- The second draw of mutant rows (32 to 43) fell on the gate-list engine, the credit-based shaper and the counter bank. The third draw (rows 44 to 51, over the files in ``dv/mutants/third_draw.txt``) put three rows in ``ul_txsched_gate``, two in the counter path of ``ul_secy_tx`` and three in the time pins of ``ul_phc``. None fell on the counter path of ``ul_secy_rx``, which still has no mutant row of its own.
+- Two rows of the third draw survived the test named when they were drawn. Row 45 lies in the capture path of ``ul_phc``, which ``phc_pins`` never drives, so the row names ``phc_capture``. Row 49 showed that no scheduler test launched a frame on a Qbv class whose close lies 2^16 ns or more ahead, so ``txsched_gate_always_25g``, ``txsched_gate_always_10g`` and ``txsched_gate_always_engine`` were added and the row names the last of them.
 - The two-state runs did not catch a read one past the end of an array in the counter bank, so ``lib_cnt_bank_four_state`` runs that test again in four states from X. Every other test runs from a two-state random start only.
 - ``.ci/run`` took 32 minutes on an 8-core machine and 184 CPU minutes in all (``make coverage`` 133 of them, with 7.5 minutes of wall time for the top-level Verilator build on 8 jobs and 9 minutes for the longest test, ``rx_replay_bad_icv``, which Verilator runs about seven times slower than the simulator). A 2-core machine therefore needs about 95 minutes, above the budget of about 2.5 CPU hours that would keep it well inside two hours.
 - No bound checker asserts the 16-bit Karatsuba split on its own. ``ul_gf128_mul_chk`` (``a_product``) checks the whole 128-bit product that the split builds.
