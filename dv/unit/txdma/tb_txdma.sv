@@ -12,6 +12,8 @@ module tb_txdma;
   localparam longint unsigned CPL_REGION = 64'h30_0000_0000;
   localparam longint unsigned ARENA_BYTES = 4 * 1024 * 1024;
   localparam int unsigned LINE_LIMIT = 8;
+  localparam int unsigned BLOCK_BYTES = 256;
+  localparam int unsigned BLOCK_FRAME_MAX = 7;
 
   // Expected frame
   class expected_frame;
@@ -93,15 +95,16 @@ module tb_txdma;
   int unsigned             hold_until;
   int unsigned             hold_cycles;
   bit                      rate_check;
+  bit                      block_frames;
 
   // Memory and error marks
-  bit              [127:0] mem               [longint unsigned];
-  bit                      bad_line          [longint unsigned];
+  bit              [127:0] mem                 [longint unsigned];
+  bit                      bad_line            [longint unsigned];
 
   // Software state
-  int unsigned             sw_tail           [NUM_CLASSES];
-  longint unsigned         arena_ptr         [NUM_CLASSES];
-  expected_frame           pending           [NUM_CLASSES]      [$];
+  int unsigned             sw_tail             [NUM_CLASSES];
+  longint unsigned         arena_ptr           [NUM_CLASSES];
+  expected_frame           pending             [NUM_CLASSES]      [$];
   int unsigned             posted;
   int unsigned             received;
   int unsigned             received_ok;
@@ -112,10 +115,10 @@ module tb_txdma;
   longint unsigned         last_progress;
   bit                      producer_pause;
   bit                      producer_done;
-  int unsigned             bad_kind_seen     [         10];
+  int unsigned             bad_kind_seen       [         10];
 
   // Completion state
-  tx_cpl_t                 cpl_expected      [          $];
+  tx_cpl_t                 cpl_expected        [          $];
   int unsigned             cpl_sent;
   int unsigned             cpl_checked;
   int unsigned             sw_cpl_head;
@@ -128,6 +131,20 @@ module tb_txdma;
   int unsigned             aw_count;
   int unsigned             error_bursts;
   int unsigned             bus_error_events;
+
+  // Delivery window of the block stream
+  bit                      delivery_open;
+  longint unsigned         delivery_start;
+  longint unsigned         delivery_end;
+  longint unsigned         delivery_wire;
+  longint unsigned         delivery_frames;
+  longint unsigned         delivery_cycles;
+  longint unsigned         delivery_id_sum;
+  longint unsigned         delivery_desc_reads;
+  longint unsigned         delivery_data_reads;
+  longint unsigned         delivery_read_beats;
+  longint unsigned         delivery_retired;
+  longint unsigned         delivery_hold_sum;
 
   // Count every failure so the run never reports a pass after one
   int unsigned             errors;
@@ -203,6 +220,7 @@ module tb_txdma;
     hold_until = 0;
     hold_cycles = 0;
     rate_check = 1'b1;
+    block_frames = 1'b0;
     case (test_name)
       "inline": begin
         inline_pct = 100;
@@ -289,6 +307,25 @@ module tb_txdma;
         w_stall_pct = 0;
         r_gap_pct = 0;
         wr_stall_pct = 25;
+        fr_stall_pct = 0;
+        rsv_stall_pct = 0;
+        cpl_pct = 0;
+        measure = 1'b1;
+      end
+      "rate_blocks": begin
+        // Every read is a full 256-byte burst that holds its ID for 391 + 16 cycles (1.04 us), so
+        // 16 IDs carry 31.4 Gb/s. A frame of k blocks needs k reads plus a quarter of a descriptor
+        // block for 256k + 48 wire bytes, which leaves 29.8 Gb/s of wire time at k = 1.
+        block_frames = 1'b1;
+        inline_pct = 0;
+        ring_size_cfg = 1024;
+        lat_min = 391;
+        lat_max = 391;
+        ar_stall_pct = 0;
+        aw_stall_pct = 0;
+        w_stall_pct = 0;
+        r_gap_pct = 0;
+        wr_stall_pct = 0;
         fr_stall_pct = 0;
         rsv_stall_pct = 0;
         cpl_pct = 0;
@@ -387,6 +424,7 @@ module tb_txdma;
     int unsigned     beats;
     int unsigned     beat;
     longint unsigned ready_at;
+    longint unsigned issued;
     int unsigned     stall;
     bit              failed;
   } read_job_t;
@@ -418,6 +456,7 @@ module tb_txdma;
         job.beats = axi.ar_len + 1;
         job.beat = 0;
         job.ready_at = cycle + rand_range(lat_min, lat_max);
+        job.issued = cycle;
         job.stall = last_stall ? last_stall_cycles : 0;
         job.failed = 1'b0;
         last_addr = job.addr + 16 * job.beats - 1;
@@ -430,6 +469,11 @@ module tb_txdma;
         read_busy[job.id] = 1'b1;
         read_jobs.push_back(job);
         ar_count++;
+        if (delivery_open) begin
+          if (job.addr < ARENA_REGION) delivery_desc_reads++;
+          else delivery_data_reads++;
+          delivery_read_beats += job.beats;
+        end
         ar_hold = last_stall ? last_stall_cycles : 0;
       end
       if (ar_hold != 0) begin
@@ -444,6 +488,10 @@ module tb_txdma;
         read_jobs[r_job].beat++;
         if (axi.r_last) begin
           if (read_jobs[r_job].failed) error_bursts++;
+          if (delivery_open) begin
+            delivery_hold_sum += cycle - read_jobs[r_job].issued;
+            delivery_retired++;
+          end
           read_busy[read_jobs[r_job].id] = 1'b0;
           read_jobs.delete(r_job);
         end
@@ -453,6 +501,10 @@ module tb_txdma;
       axi.r_valid <= 1'b0;
       axi.r_last  <= 1'b0;
       r_job = -1;
+      if (delivery_open) begin
+        delivery_cycles++;
+        delivery_id_sum += $countones(read_busy);
+      end
 
       // Pick any ready burst and send its next beat
       if (!chance(r_gap_pct)) begin
@@ -818,6 +870,20 @@ module tb_txdma;
     end
     foreach (exp.error_lines[i]) bad_line.delete(exp.error_lines[i]);
     lines.delete();
+
+    // Time the block stream from a tenth of the frames to the last one
+    if (block_frames && (received == frame_total / 10)) begin
+      delivery_open  = 1'b1;
+      delivery_start = cycle;
+    end else if (delivery_open) begin
+      if (exp.status == TX_ST_OK) begin
+        delivery_wire += exp.bytes.size() + FCS_BYTES + SECTAG_BYTES + ICV_BYTES + PREAMBLE_BYTES +
+            GAP_BYTES;
+      end
+      delivery_frames++;
+      delivery_end = cycle;
+      if (received + 1 == frame_total) delivery_open = 1'b0;
+    end
     if (received == 0) first_fr_cycle = cycle;
     last_fr_cycle = cycle;
     received++;
@@ -1110,6 +1176,15 @@ module tb_txdma;
     return addr;
   endfunction
 
+  function automatic longint unsigned arena_take_blocks(int unsigned ring, int unsigned len);
+    longint unsigned addr;
+    arena_ptr[ring] = (arena_ptr[ring] + BLOCK_BYTES - 1) / BLOCK_BYTES * BLOCK_BYTES;
+    if (arena_ptr[ring] + len > ARENA_BYTES) arena_ptr[ring] = 0;
+    addr = ARENA_REGION + ring * 40'h100_0000 + arena_ptr[ring];
+    arena_ptr[ring] += len + BLOCK_BYTES * rand_range(0, 1);
+    return addr;
+  endfunction
+
   function automatic void write_entry_bytes(int unsigned ring, int unsigned index,
                                             int unsigned offset, byte unsigned value);
     mem_write_byte(ring_base(ring) + 64 * index + offset, value);
@@ -1137,7 +1212,10 @@ module tb_txdma;
     logic [31:0] ns;
     longint unsigned now;
 
-    if (mixed_rings[ring]) begin
+    if (block_frames) begin
+      inline_frame = 1'b0;
+      len = BLOCK_BYTES * rand_range(1, BLOCK_FRAME_MAX);
+    end else if (mixed_rings[ring]) begin
       inline_frame = chance(50);
       len = rand_range(len_min, inline_frame ? INLINE_MAX : len_max);
     end else if (inline_rings != '0) begin
@@ -1155,7 +1233,7 @@ module tb_txdma;
     exp.index = sw_tail[ring];
     exp.cookie = 16'($urandom);
     exp.sc = 3'($urandom);
-    exp.macsec = chance(50);
+    exp.macsec = block_frames || chance(50);
     exp.launch = chance(40);
     sec = {31'd0, 33'($urandom) | {$urandom} << 1};
     sec = sec & 64'h1_FFFF_FFFF;
@@ -1178,6 +1256,17 @@ module tb_txdma;
     if (inline_frame) begin
       desc.flags[TXD_FLAG_INLINE] = 1'b1;
       desc.num_buffers = 0;
+    end else if (block_frames) begin
+      // Split the blocks over up to four buffers, none empty
+      int unsigned blocks = len / BLOCK_BYTES;
+      int unsigned left = blocks;
+      nbuf = rand_range(1, (blocks < 4) ? blocks : 4);
+      for (int b = 0; b < nbuf; b++) begin
+        int unsigned take = (b == nbuf - 1) ? left : rand_range(1, left - (nbuf - 1 - b));
+        lens[b] = BLOCK_BYTES * take;
+        left -= take;
+        addrs[b] = arena_take_blocks(ring, lens[b]);
+      end
     end else begin
       int unsigned left = len;
       nbuf = rand_range(1, 4);
@@ -1189,6 +1278,8 @@ module tb_txdma;
       for (int b = 0; b < nbuf; b++) begin
         addrs[b] = arena_take(ring, lens[b]);
       end
+    end
+    if (!inline_frame) begin
       desc.num_buffers = 8'(nbuf);
       for (int b = 0; b < nbuf; b++)
       exp.layout = {exp.layout, $sformatf(" %h+%0d", addrs[b], lens[b])};
@@ -1502,6 +1593,18 @@ module tb_txdma;
     posted = 0;
     received = 0;
     received_ok = 0;
+    delivery_open = 1'b0;
+    delivery_start = 0;
+    delivery_end = 0;
+    delivery_wire = 0;
+    delivery_frames = 0;
+    delivery_cycles = 0;
+    delivery_id_sum = 0;
+    delivery_desc_reads = 0;
+    delivery_data_reads = 0;
+    delivery_read_beats = 0;
+    delivery_retired = 0;
+    delivery_hold_sum = 0;
     producer_pause = 1'b0;
     producer_done = 1'b0;
     cpl_enable = 1'b0;
@@ -1645,6 +1748,24 @@ module tb_txdma;
       if (rate_check && (sink_rate < 24.995e9)) begin
         fail($sformatf(
              "below 25 Gb/s line rate with MACsec overhead (%0.2f Gb/s)", sink_rate / 1.0e9));
+      end
+    end else if (block_frames) begin
+      real span = real'(delivery_end - delivery_start) * 2.56e-9;
+      real rate = (span > 0.0) ? real'(delivery_wire) * 8.0 / span : 0.0;
+      longint unsigned reads = delivery_desc_reads + delivery_data_reads;
+      $display("[tb_txdma] window %0d frames over %0d cycles, %0d descriptor and %0d data reads",
+               delivery_frames, delivery_end - delivery_start, delivery_desc_reads,
+               delivery_data_reads);
+      $display("[tb_txdma] %0.1f bytes a read, %0.3f reads a frame, ID held %0.1f cycles a read",
+               (reads != 0) ? 16.0 * real'(delivery_read_beats) / real'(reads) : 0.0,
+               (delivery_frames != 0) ? real'(reads) / real'(delivery_frames) : 0.0,
+               (delivery_retired != 0) ? real'(delivery_hold_sum) / real'(delivery_retired) : 0.0);
+      $display("[tb_txdma] read IDs busy %0.2f on average, delivered %0.2f Gb/s of wire time",
+               (delivery_cycles != 0) ? real'(delivery_id_sum) / real'(delivery_cycles) : 0.0,
+               rate / 1.0e9);
+      if (delivery_frames == 0) fail("no measurement window");
+      if (rate < 25.0e9) begin
+        fail($sformatf("below 25 Gb/s line rate with MACsec overhead (%0.2f Gb/s)", rate / 1.0e9));
       end
     end else if (measure) begin
       $display("[tb_txdma] sustained %0.2f M frames/s, %0.2f M reads/s, %0.2f Gb/s of wire time",
