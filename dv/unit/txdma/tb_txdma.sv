@@ -13,7 +13,6 @@ module tb_txdma;
   localparam longint unsigned ARENA_BYTES = 4 * 1024 * 1024;
   localparam int unsigned LINE_LIMIT = 8;
   localparam int unsigned BLOCK_BYTES = 256;
-  localparam int unsigned BLOCK_FRAME_MAX = 7;
 
   // Expected frame
   class expected_frame;
@@ -96,6 +95,7 @@ module tb_txdma;
   int unsigned             hold_cycles;
   bit                      rate_check;
   bit                      block_frames;
+  int unsigned             blocks_max;
 
   // Memory and error marks
   bit              [127:0] mem                 [longint unsigned];
@@ -221,6 +221,7 @@ module tb_txdma;
     hold_cycles = 0;
     rate_check = 1'b1;
     block_frames = 1'b0;
+    blocks_max = 7;
     case (test_name)
       "inline": begin
         inline_pct = 100;
@@ -313,9 +314,10 @@ module tb_txdma;
         measure = 1'b1;
       end
       "rate_blocks": begin
-        // Every read is a full 256-byte burst that holds its ID for 391 + 16 cycles (1.04 us), so
-        // 16 IDs carry 31.4 Gb/s. A frame of k blocks needs k reads plus a quarter of a descriptor
-        // block for 256k + 48 wire bytes, which leaves 29.8 Gb/s of wire time at k = 1.
+        // Every read is a full 256-byte burst that holds its ID for at least 391 + 16 cycles
+        // (1.04 us), so 16 IDs carry 31.4 Gb/s. A frame of k blocks needs k reads plus a quarter
+        // of a descriptor block for 256k + 48 wire bytes, which leaves 29.9 Gb/s of wire time at
+        // k = 1 and more for longer frames.
         block_frames = 1'b1;
         inline_pct = 0;
         ring_size_cfg = 1024;
@@ -402,6 +404,10 @@ module tb_txdma;
     void'($value$plusargs("lat_min=%d", lat_min));
     void'($value$plusargs("lat_max=%d", lat_max));
     void'($value$plusargs("inline_share=%d", inline_share));
+    void'($value$plusargs("blocks_max=%d", blocks_max));
+    if ((blocks_max < 1) || (BLOCK_BYTES * blocks_max > FRAME_MAX)) begin
+      $fatal(1, "blocks_max %0d outside 1 to %0d", blocks_max, FRAME_MAX / BLOCK_BYTES);
+    end
     $display("[tb_txdma] test %s, %0d frames, read latency %0d to %0d cycles", test_name,
              frame_total, lat_min, lat_max);
   end
@@ -1214,7 +1220,7 @@ module tb_txdma;
 
     if (block_frames) begin
       inline_frame = 1'b0;
-      len = BLOCK_BYTES * rand_range(1, BLOCK_FRAME_MAX);
+      len = BLOCK_BYTES * rand_range(1, blocks_max);
     end else if (mixed_rings[ring]) begin
       inline_frame = chance(50);
       len = rand_range(len_min, inline_frame ? INLINE_MAX : len_max);
