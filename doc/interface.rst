@@ -834,6 +834,105 @@ An inline frame (NUM_BUFFERS 0 and FLAGS.INLINE) of at most 192 bytes is carried
 
 A descriptor with INLINE set and NUM_BUFFERS 0 always occupies 1 + ceil(min(FRAME_LEN, 192) / 64) entries, also when it is malformed. A descriptor with INLINE set, 1 to 4 buffers and a FRAME_LEN of at most 192 is a gather descriptor. With INLINE set, a FRAME_LEN above 192 is always malformed. A descriptor is malformed, and completes with status DESC_ERROR without sending anything, when NUM_BUFFERS is above 4, NUM_BUFFERS is 0 without INLINE, an inline FRAME_LEN is above 192, the buffer lengths do not add up to FRAME_LEN, FRAME_LEN is outside 60 to 1,996, SC is above 7, or LAUNCH is set with LAUNCH_SEC of 2^33 or more or LAUNCH_NS of 10^9 or more. A frame whose buffer read returns an error response completes with status BUS_ERROR. A descriptor entry whose own read returns an error completes as a one-entry BUS_ERROR record. Error records are completed in ring order with the other frames of their ring, with no PN and a zero timestamp.
 
+Transmit reads and line rate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The transmit DMA reads descriptors and gather buffers with IDs 0x00 to 0x0F, at most 16 reads at a time, and frees an ID with the last beat of its read. Descriptors are prefetched in blocks of up to four ring entries, one read of up to 256 bytes. A block never crosses a 4 KB boundary or the end of the ring. A ring that still holds more than one unconsumed block is fetched only in whole blocks of four entries, so a ring that software keeps full costs a quarter of a read per entry. Each gather buffer is read in bursts of 16 beats counted from the beat that holds its first byte, and a burst is cut short only at the end of the buffer or at a 4 KB boundary. A buffer of B bytes that starts at byte offset o within a 16-byte beat and crosses no 4 KB boundary therefore takes ceil(ceil((o mod 16 + B) / 16) / 16) reads. Data reads take a free ID before a prefetch for a ring that still holds a block.
+
+A gathered frame is written to the page store only when every one of its reads has returned. An inline frame or an error record needs no read and may reach the page store ahead of a gathered frame of another class that waits for its data. Frames of one class always reach the page store in ring order.
+
+Because an ID is held for a whole memory round trip whatever the length of its read, the sustained rate of a stream is set by the reads in flight that it needs:
+
+N = R x T_hold / T_wire
+
+where R is the mean number of reads per frame (data reads plus the frame's share of its descriptor block), T_hold is the mean time from a read's address handshake to its last beat, and T_wire is the mean wire time of a frame at 25 Gb/s, 0.32 ns per wire byte of "Wire length" (gap included). T_hold is the memory latency plus about 70 ns for the beats of a 16-beat read, which the memory can interleave with other reads. Transmit sustains 25 Gb/s on a stream whose N is at most 16 over the stream. Stretches of a random stream above the mean are covered by the frames already queued in the page store. A stream whose N is above 16 runs at 25 Gb/s x 16 / N at most.
+
+The table gives the arithmetic of the streams that the tests measure. It counts MACsec frames without an SCI (48 bytes of wire overhead), the shorter wire time and so the harder case, and descriptor blocks of four entries where the stream keeps its rings full.
+
+.. list-table:: Read arithmetic of the transmit streams
+   :header-rows: 1
+   :widths: 34 10 10 12 10 8 16
+
+   * - Stream
+     - R
+     - Wire bytes
+     - Latency
+     - T_hold
+     - N
+     - Line rate
+   * - 64-byte inline frames, two per 256-byte read
+     - 0.5
+     - 112
+     - 200 ns to 1 us
+     - 0.67 us
+     - 9.3
+     - yes
+   * - The same at a fixed latency
+     - 0.5
+     - 112
+     - 1 us
+     - 1.07 us
+     - 14.9
+     - yes
+   * - Random FRAME_LEN 64 to 1,996 in 1 to 4 buffers at any alignment, one buffer in five across a 4 KB boundary (5.88 data reads)
+     - 6.13
+     - 1,077
+     - 200 ns to 1 us
+     - 0.67 us
+     - 11.9
+     - yes
+   * - The same at a fixed latency
+     - 6.13
+     - 1,077
+     - 1 us
+     - 1.07 us
+     - 19.0
+     - no, 21.0 Gb/s at most
+   * - Random FRAME_LEN 60 to 1,996 (one in ten 60 and one in ten 1,996 bytes) in pieces of at most 700 bytes, a third of the frames up to 192 bytes gathered and the rest inline (5.45 data reads)
+     - 5.73
+     - 1,092
+     - 200 ns to 1 us
+     - 0.67 us
+     - 11.0
+     - yes
+   * - 70 % 64-byte inline frames, 30 % random gathered frames as above with one read per descriptor
+     - 2.41
+     - 401
+     - 200 ns to 1 us
+     - 0.67 us
+     - 12.6
+     - yes
+   * - 85 % 64-byte inline frames, 15 % random gathered frames as above with one read per descriptor
+     - 1.46
+     - 257
+     - 200 ns to 1 us
+     - 0.67 us
+     - 11.9
+     - yes
+   * - Random FRAME_LEN 64 to 1,996 in one buffer aligned to 256 bytes
+     - 4.77
+     - 1,077
+     - 1 us
+     - 1.07 us
+     - 14.8
+     - yes
+   * - FRAME_LEN 256k (k = 1 to 7) in one buffer aligned to 256 bytes
+     - k + 0.25
+     - 256k + 48
+     - 1 us
+     - 1.07 us
+     - 13.7 at most
+     - yes
+   * - FRAME_LEN 257 in one buffer aligned to 256 bytes
+     - 2.25
+     - 305
+     - 1 us
+     - 1.07 us
+     - 24.7
+     - no, 16.2 Gb/s at most
+
+The figures are computed from the layout of each stream, not measured. A 64-byte frame in a gather buffer needs 1.25 reads for 112 wire bytes (N = 23.4 at 200 ns to 1 us), so send short frames inline.
+
 Transmit completion record
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
