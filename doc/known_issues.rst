@@ -8,8 +8,8 @@ Failing tests
 
 - None on the simulator. ``dv/known_failing.list`` is empty.
 - ``time_pins_traffic`` (seed 77) fails on the Verilator build of ``make coverage`` and passes on the simulator. The two simulators draw different random streams from the same seed. The cause is not found, and a race in the testbench is possible.
-- ``throughput`` (seed 7) missed line rate on the Verilator build before the transmit DMA let inline frames pass gathered frames, and has not been run on Verilator since. It passes on the simulator.
-- Both are listed with their reasons in ``dv/known_failing_verilator.list``, which only ``make coverage`` reads.
+- It is listed with its reason in ``dv/known_failing_verilator.list``, which only ``make coverage`` reads.
+- ``throughput`` passes at its list seed on both simulators, but two of the ten extra Verilator seeds run outside CI fail. Seed 109 misses line rate (25,846 cycles where 25,773 are allowed), and at seed 105 the rate holds but the capture check fails because tshark reports a decrypted PTP frame as malformed (``eth:ethertype:ptp:prp``).
 
 Limits of the design
 --------------------
@@ -26,7 +26,7 @@ Limits of the design
 - OutPktsTooLong never counts, because a frame too long for the SecY is refused earlier as DESC_ERROR. A transmit frame released or completed during the counter sweep after the hard reset is not counted.
 
 - Synthesis of ul_txdma alone misses the clock by 17.5 ps (static timing), on the path from the transmit ring tails (``cfg.txr_tail``) through the count of posted entries to the prefetch candidate (``u_ring.cand_entries``). Registering the tails met it with +72.4 ps, but the extra cycle changed the random-length stream of ``throughput`` at seed 7 enough that it missed line rate on the simulator (26,636 cycles where 26,567 are allowed), so that change was taken back.
-- The random-length stream of ``throughput`` is at line rate with no position to spare on the simulator at seeds 7 and 101 to 103, and a small change of timing made seed 7 lose 69 cycles. The cause of that loss is not found, so the stream may miss line rate on other draws.
+- The random-length stream of ``throughput`` is at line rate with no position to spare on the simulator at seeds 7 and 101 to 110, and a small change of timing made seed 7 lose 69 cycles. Verilator seed 109 loses 73 cycles. The cause of these losses is not found, so the stream may miss line rate on other draws.
 
 Layout
 ------
