@@ -7,7 +7,7 @@ Failing tests
 -------------
 
 - None on the simulator. ``dv/known_failing.list`` is empty.
-- ``throughput`` (seed 7) missed line rate on the Verilator build before the transmit DMA let inline frames pass gathered frames, and has not been run on Verilator since. It passes on the simulator. It is listed with its reason in ``dv/known_failing_verilator.list``, which only ``make coverage`` reads.
+- ``throughput`` passes at its list seed on both simulators, but two of the ten extra Verilator seeds run outside CI fail. Seed 109 misses line rate (25,846 cycles where 25,773 are allowed), and at seed 105 the rate holds but the capture check fails because tshark reports a decrypted PTP frame as malformed (``eth:ethertype:ptp:prp``).
 
 Limits of the design
 --------------------
@@ -19,7 +19,7 @@ Limits of the design
 - While a forward slew runs and the gate-list engine takes a cycle start or a list change late, a launch-time frame whose start position has its /S/ less than 10.44 ns after the opening can complete as GATE. While a backward slew runs, a frame of at most 88 wire bytes at 25 Gb/s that ends less than 1.6 ns before its close can complete as GATE or wait.
 - After a step or set while a list runs, the fall of the gate-list settling flag is bounded (384 cycles) but not exact, so the outcomes of Qbv classes in that time are not predicted to the cycle. A window that is open across the cycle start at which the engine ends its catch-up is reported with that cycle start as its opening until it closes, so a frame of it whose /S/ lies before that cycle start waits or completes as GATE also after settling has fallen.
 - The transmit DMA keeps at most 16 reads in flight, so a stream whose reads in flight N (see "Transmit reads and line rate" in the specification) is above 16 runs below 25 Gb/s. Random frames of 64 to 1,996 bytes in 1 to 4 unaligned buffers at a fixed latency of 1 us need N = 19.0 and run at 21.0 Gb/s at most by that arithmetic. At the random latency of 200 ns to 1 us that the requirements name, the same stream needs N = 11.9.
-- The random-length stream of ``throughput`` is at line rate with no position to spare on the simulator at seeds 7 and 101 to 103, and a small change of timing made seed 7 lose 69 cycles. The cause of that loss is not found, so the stream may miss line rate on other draws.
+- The random-length stream of ``throughput`` is at line rate with no position to spare on the simulator at seeds 7 and 101 to 110, and a small change of timing made seed 7 lose 69 cycles. Verilator seed 109 loses 73 cycles. The cause of these losses is not found, so the stream may miss line rate on other draws.
 - Two full classes can hold the whole shared pool of the page store (2 x 32 pages), and a third class then streams with its own 8 pages only. ``make test TEST=cbs_rate`` saw the line idle for 6,712 bytes in the first 5 us while two shaped classes filled the pool, and full rate after that.
 - The scheduler keeps best-effort frames away from a pending launch time with a wire time taken at +1000 ppm, so it can lose up to one start position before a launch-time frame.
 - OutPktsTooLong never counts, because a frame too long for the SecY is refused earlier as DESC_ERROR. A transmit frame released or completed during the counter sweep after the hard reset is not counted.
