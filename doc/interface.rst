@@ -1114,7 +1114,7 @@ An adjustment is a write of INCR_NS, ADJ_PPB, STEP_NS or SLEW_NS, or of PHC_CTRL
 
 ``ahead_changed`` pulses in the cycle in which time ahead first shows the adjustment, and ``now_changed`` in the cycle in which time now first shows it. ``ahead_stepped`` pulses with ``ahead_changed`` for a step or a set only. A new increment is used for the first time in the cycle the adjustment reaches each copy, so a frame that is already released is timed and timestamped against one consistent clock. The write response of every adjustment is held until the adjustment has reached time now, and the register block accepts no other access meanwhile, so at most one adjustment is in flight.
 
-A rate written through ADJ_PPB gives the increment nominal + round-half-up(nominal x ppb / 10^9) in 2^-32 ns. A slew of M = abs(SLEW_NS) nanoseconds runs for N = max(SLEW_CYCLES, M) cycles. In its k-th cycle (k = 1 to N) one nanosecond is added, or removed for a negative slew, when floor(k x M / N) is greater than floor((k - 1) x M / N). A slew therefore never moves the clock by more than one nanosecond in a cycle, and the clock stays monotonic. A new slew replaces one that is still running. A step, a set or a rate change leaves a running slew as it is.
+A rate written through ADJ_PPB gives the increment nominal + round-half-up(nominal x ppb / 10^9) in 2^-32 ns. A slew of M = abs(SLEW_NS) nanoseconds runs for N = max(SLEW_CYCLES, M) cycles. In its k-th cycle (k = 1 to N) one nanosecond is added, or removed for a negative slew, when floor(k x M / N) is greater than floor((k - 1) x M / N). A slew therefore never moves the clock by more than one nanosecond in a cycle, and the clock stays monotonic. A new slew replaces one that is still running from its own cycle s (see below), so the replaced slew adds or removes nothing in cycle s. A step, a set or a rate change leaves a running slew as it is.
 
 If a slew reaches time ahead in cycle s (``ahead_changed`` pulses), its k-th cycle is cycle s + k of time ahead. For a forward slew ``ahead_slewing`` is high in cycles s to s + N, so it is high in every cycle in which time ahead can gain a nanosecond over the increment, and in the cycle before the first of them. A backward slew leaves it low. ``ahead_slew_left`` gives the nanoseconds that the forward slew will still add to time ahead after the current cycle. In cycle s + j (j = 0 to N) it is min(M - floor(j x M / N), 65,535), so it is M in cycle s and 0 in cycle s + N. It is 0 in every cycle in which no forward slew runs, and from cycle s on when a backward slew replaces a forward one. It is 0 whenever ``ahead_slewing`` is low.
 

@@ -6,7 +6,7 @@ Each line names an open point and its reason. A test listed in ``dv/known_failin
 Failing tests
 -------------
 
-- ``cbs_rate``, ``cbs_rate_10g``, ``time_capture`` and ``throughput`` fail on the simulator at their list seeds and are listed with their reasons in ``dv/known_failing.list``. The new gate-list tests changed the random streams that the simulator draws for other tests, and on the new streams the first two show a shaped class that waits with credit while lower classes are released, and ``time_capture`` a capture 1 ns above the model during a backward slew. ``cbs_rate`` fails in the same way with the earlier RTL on the new stream, and the clock RTL did not change, so these faults were there before and were hidden by the old streams. ``throughput`` misses line rate on its new random-length stream by 54 cycles in 26,175. Their causes are not found.
+- ``cbs_rate``, ``cbs_rate_10g`` and ``throughput`` fail on the simulator at their list seeds and are listed with their reasons in ``dv/known_failing.list``. The new gate-list tests changed the random streams that the simulator draws for other tests, and on the new streams the first two show a shaped class that waits with credit while lower classes are released. ``cbs_rate`` fails in the same way with the earlier RTL on the new stream, so this fault was there before and was hidden by the old stream. ``throughput`` misses line rate on its new random-length stream by 54 cycles in 26,175. Their causes are not found.
 - ``throughput`` passes at its list seed on both simulators, but two of the ten extra Verilator seeds run outside CI fail. Seed 109 misses line rate (25,846 cycles where 25,773 are allowed), and at seed 105 the rate holds but the capture check fails because tshark reports a decrypted PTP frame as malformed (``eth:ethertype:ptp:prp``).
 
 Limits of the design

@@ -80,7 +80,8 @@ module ul_phc_core
 
   assign slew_sum = {1'b0, slew_accumulator} + {1'b0, slew_magnitude};
   assign slew_over = slew_sum - {1'b0, slew_cycles};
-  assign slew_emit = slew_active && !slew_over[SLEW_W];
+  // Drop the replaced slew in the cycle of a new one
+  assign slew_emit = slew_active && !slew_over[SLEW_W] && !apply_slew;
   assign slew_forward = slew_active && !slew_negative;
 
   always_ff @(posedge clk) begin

@@ -78,7 +78,13 @@ package phc_model_pkg;
     // Time shown in cycle n, given the time shown in cycle n - 1
     function void advance(longint cycle);
       longint extra_ns;
+      bit     slew_landing;
       extra_ns = 0;
+      // Stop a replaced slew in the landing cycle
+      slew_landing = pending && cycle == effect_cycle && command.kind == KIND_SLEW;
+      if (slew_landing) begin
+        slewing = 0;
+      end
       if (slewing) begin
         extra_ns = floor_div((slew_index + 1) * slew_magnitude, slew_cycles) -
             floor_div(slew_index * slew_magnitude, slew_cycles);
