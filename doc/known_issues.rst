@@ -6,7 +6,7 @@ Each line names an open point and its reason. A test listed in ``dv/known_failin
 Failing tests
 -------------
 
-- ``cbs_rate``, ``cbs_rate_10g``, ``time_capture`` and ``throughput`` fail on the simulator at their list seeds and are listed with their reasons in ``dv/known_failing.list``. The new gate-list tests changed the random streams that the simulator draws for other tests, and on the new streams the first two show a shaped class that waits with credit while lower classes are released, and ``time_capture`` a capture 1 ns above the model during a backward slew. ``cbs_rate`` fails in the same way with the earlier RTL on the new stream, and the clock RTL did not change, so these faults were there before and were hidden by the old streams. ``throughput`` misses line rate on its new random-length stream by 54 cycles in 26,175. Their causes are not found.
+- ``cbs_rate``, ``time_capture`` and ``throughput`` fail on the simulator at their list seeds and are listed with their reasons in ``dv/known_failing.list``. The new gate-list tests changed the random streams that the simulator draws for other tests. On its new stream ``cbs_rate`` finds the line busy only 98.61 % while best-effort frames wait, because its two shaped classes hold the whole shared pool of the page store (see Limits of the design). ``time_capture`` gives a capture 1 ns above the model during a backward slew, and the clock RTL did not change, so that fault was there before and was hidden by the old stream. ``throughput`` misses line rate on its new random-length stream by 54 cycles in 26,175. The causes of the last two are not found.
 - ``throughput`` passes at its list seed on both simulators, but two of the ten extra Verilator seeds run outside CI fail. Seed 109 misses line rate (25,846 cycles where 25,773 are allowed), and at seed 105 the rate holds but the capture check fails because tshark reports a decrypted PTP frame as malformed (``eth:ethertype:ptp:prp``).
 
 Limits of the design
@@ -20,7 +20,8 @@ Limits of the design
 - After a step or set while a list runs, the fall of the gate-list settling flag is bounded (384 cycles) but not exact, so the outcomes of Qbv classes in that time are not predicted to the cycle. A window that is open across the cycle start at which the engine ends its catch-up is reported with that cycle start as its opening until it closes, so a frame of it whose /S/ lies before that cycle start waits or completes as GATE also after settling has fallen.
 - The transmit DMA keeps at most 16 reads in flight, so a stream whose reads in flight N (see "Transmit reads and line rate" in the specification) is above 16 runs below 25 Gb/s. Random frames of 64 to 1,996 bytes in 1 to 4 unaligned buffers at a fixed latency of 1 us need N = 19.0 and run at 21.0 Gb/s at most by that arithmetic. At the random latency of 200 ns to 1 us that the requirements name, the same stream needs N = 11.9.
 - The random-length stream of ``throughput`` is at line rate with no position to spare on the simulator at seeds 7 and 101 to 110, and a small change of timing made seed 7 lose 69 cycles. Verilator seed 109 loses 73 cycles. The cause of these losses is not found, so the stream may miss line rate on other draws.
-- Two full classes can hold the whole shared pool of the page store (2 x 32 pages), and a third class then streams with its own 8 pages only. ``make test TEST=cbs_rate`` saw the line idle for 6,712 bytes in the first 5 us while two shaped classes filled the pool, and full rate after that.
+- Two full classes can hold the whole shared pool of the page store (2 x 32 pages), and a third class then streams with its own 8 pages only. ``make test TEST=cbs_rate`` at seed 81 has its shaped classes 5 and 6 at 30 to 39 and 37 to 40 pages from cycle 31,000 on, while the last best-effort classes 0 and 1 get 8 to 18 pages. Their frames also wait in the transmit DMA behind gathered frames of class 6, and the line is idle for 3,792 bytes in 7 gaps of up to 1,180 bytes (98.61 % busy).
+- The transmit DMA fills the class queues in admission and read order, not by class, so a class can have no frame at the head of its queue while its ring holds frames, and a shaped class gains no credit meanwhile. A prefetch for a ring that holds no block also waits while a data read waits and at most four read IDs are free. At seed 81 of ``cbs_rate`` class 6 sent its first frame (inline) in cycle 3,840, its next descriptor block was read from cycle 4,252 because data reads of classes 1 to 3 held every ID, and its next frame was admitted in cycle 4,488 behind seven gathered frames of classes 1, 2 and 5 and reached its queue in cycle 5,670. ``cbs_rate`` therefore checks each shaped class from its first release that follows its first one by 10 us or more.
 - The scheduler keeps best-effort frames away from a pending launch time with a wire time taken at +1000 ppm, so it can lose up to one start position before a launch-time frame.
 - OutPktsTooLong never counts, because a frame too long for the SecY is refused earlier as DESC_ERROR. A transmit frame released or completed during the counter sweep after the hard reset is not counted.
 

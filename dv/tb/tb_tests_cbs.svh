@@ -22,9 +22,9 @@
 
   // Cycles a release may follow the credit it needed, beyond the decision delay
   localparam int CBS_SLACK = 8;
-  // Cycles the DMA gets to fill the queues before the line use is measured, 2.5 us. The
-  // shaped classes fill their queues first, in strict priority, so the line use of cbs_rate is
-  // measured from four times that on.
+  // Cycles the DMA gets to fill the queues before the line use is measured, 2.5 us. The DMA
+  // fills the queues in no class order, so cbs_rate measures the line use and the shaped
+  // classes from four times that on.
   localparam int CBS_FILL_CYCLES = 1000;
   // Post-to-SFD cycles of a frame whose shaper was just cleared, at short memory latency
   localparam int CBS_CLEAR_WAIT = 1_000;
@@ -110,8 +110,10 @@
   // Credit trace and checks
   // ---------------------------------------------------------------------
   // Run a shaper over the releases of its class from one cycle to another. The class waits from
-  // first to its last release, and its gate follows the gate model when gated is set.
-  function automatic ul_cbs_trace cbs_trace(int shaper, longint first, longint last, bit gated);
+  // first to its last release, and its gate follows the gate model when gated is set. With
+  // carry set, the left-over fraction starts from the earlier releases of the class.
+  function automatic ul_cbs_trace cbs_trace(int shaper, longint first, longint last, bit gated,
+                                            bit carry = 1'b0);
     bit waiting[$];
     bit gate_open[$];
     int release_bytes[$];
@@ -122,6 +124,14 @@
     m.configure(cbs_models[shaper].idle_slope, cbs_models[shaper].send_slope,
                 cbs_models[shaper].hi / CBS_UNITS_PER_BYTE, cbs_models[shaper].lo / CBS_UNITS_PER_BYTE,
                 rate_10g);
+    // Carry the sixteenths that the earlier frames of the class left over
+    if (carry) begin
+      foreach (cbs_frames[i]) begin
+        if (cbs_frames[i].cls == cbs_class[shaper] && cbs_frames[i].release_cycle < first) begin
+          void'(m.send_cycles(cbs_frames[i].bytes));
+        end
+      end
+    end
     last_release = first;
     foreach (cbs_frames[i]) begin
       if (cbs_frames[i].cls == cbs_class[shaper]) last_release = cbs_frames[i].release_cycle;
@@ -343,7 +353,6 @@
     longint first;
     longint last;
     longint best_effort_last;
-    longint flush_cycle;
     real busy_share;
     set_memory_random(1);
     tb_top.mem.stall_r = 0;
@@ -363,7 +372,6 @@
     for (int c = 0; c < 5; c++) cbs_post(c, 22 * scale, 60, 1996);
     tb_top.sw.hold_tail = 0;
     $display("%s: %0d frames posted, starting every ring", name, tb_top.sw.posts.size());
-    flush_cycle = tb_top.cycle;
     tb_top.sw.tx_flush_tails();
     cbs_collect();
 
@@ -382,9 +390,18 @@
         continue;
       end
       if (last > best_effort_last) $display("%s: class %0d ran past the best-effort traffic, to cycle %0d", name, cls, last);
-      trace = cbs_trace(shaper, first, last, 1'b0);
-      cbs_check_releases(shaper, trace, first, last, 1'b0,
-                         cbs_models[shaper].idle_slope * (first - flush_cycle), checked);
+      // Start after the queue of the class has filled. The class waits only while a frame is at
+      // the head of its queue, and its first frames can come from the DMA long after the others.
+      foreach (cbs_frames[i]) begin
+        if (cbs_frames[i].cls == cls && cbs_frames[i].release_cycle >= first + 4 * CBS_FILL_CYCLES) begin
+          first = cbs_frames[i].release_cycle;
+          break;
+        end
+      end
+      $display("%s: class %0d checked from its release in cycle %0d", name, cls, first);
+      // Bound the credit at that release by zero and the high limit
+      trace = cbs_trace(shaper, first, last, 1'b0, 1'b1);
+      cbs_check_releases(shaper, trace, first, last, 1'b0, cbs_models[shaper].hi, checked);
       cbs_check_rate(shaper, first, last, last - first, CBS_MAX_WIRE);
     end
     // Line use once the best-effort rings have had time to fill their queues
