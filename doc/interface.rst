@@ -837,7 +837,7 @@ A descriptor with INLINE set and NUM_BUFFERS 0 always occupies 1 + ceil(min(FRAM
 Transmit reads and line rate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The transmit DMA reads descriptors and gather buffers with IDs 0x00 to 0x0F, at most 16 reads at a time, and frees an ID with the last beat of its read. Descriptors are prefetched in blocks of up to four ring entries, one read of up to 256 bytes. A block never crosses a 4 KB boundary or the end of the ring. A ring that still holds more than one unconsumed block is fetched only in whole blocks of four entries, so a ring that software keeps full costs a quarter of a read per entry. Each gather buffer is read in bursts of 16 beats counted from the beat that holds its first byte, and a burst is cut short only at the end of the buffer or at a 4 KB boundary. A buffer of B bytes that starts at byte offset o within a 16-byte beat and crosses no 4 KB boundary therefore takes ceil(ceil((o mod 16 + B) / 16) / 16) reads. Data reads take a free ID before a prefetch for a ring that still holds a block.
+The transmit DMA reads descriptors and gather buffers with IDs 0x00 to 0x0F, at most 16 reads at a time, and frees an ID with the last beat of its read. Descriptors are prefetched in blocks of up to four ring entries, one read of up to 256 bytes. A block never crosses a 4 KB boundary or the end of the ring. A ring that still holds more than one unconsumed block is fetched only in whole blocks of four entries, so a ring that software keeps full costs a quarter of a read per entry. Each gather buffer is read in bursts of 16 beats counted from the beat that holds its first byte, and a burst is cut short only at the end of the buffer or at a 4 KB boundary. A buffer of B bytes that starts at byte offset o within a 16-byte beat and crosses no 4 KB boundary therefore takes ceil(ceil((o mod 16 + B) / 16) / 16) reads. Data reads take a free ID before a prefetch for a ring that still holds a block. While a data read waits, a prefetch is issued only when more than four IDs are free, also for a ring that holds no block, so that prefetches never take the last IDs that admitted frames need.
 
 A gathered frame is written to the page store only when every one of its reads has returned. An inline frame or an error record needs no read and may reach the page store ahead of a gathered frame of another class that waits for its data. Frames of one class always reach the page store in ring order.
 
