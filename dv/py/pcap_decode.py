@@ -21,7 +21,10 @@ def main():
         print("pcap_decode: FAIL tshark is not installed", flush=True)
         return 1
     packets = rdpcap(path)
-    result = subprocess.run(["tshark", "-r", path, "-T", "fields", "-E", "separator=|",
+    # Turn off the PRP trailer heuristic, which can read random bytes after a PTP message
+    # as a PRP trailer; tshark fails on an unknown heuristic name
+    result = subprocess.run(["tshark", "-r", path, "--disable-heuristic", "prp_eth",
+                             "-T", "fields", "-E", "separator=|",
                              "-e", "frame.protocols", "-e", "_ws.malformed"],
                             capture_output=True, text=True)
     if result.returncode != 0:

@@ -130,8 +130,15 @@ def check_tags(packet, post, channels):
     return problems
 
 
+# Turn off the PRP trailer heuristic, which can take the random bytes after a PTP message for a
+# PRP trailer and then report the frame as malformed. The product sends no PRP trailers, and
+# every byte after the message is compared with the posted frame above. tshark fails on an
+# unknown name, so the option cannot lapse silently.
+TSHARK_HEURISTICS_OFF = ["--disable-heuristic", "prp_eth"]
+
+
 def tshark_fields(pcap, fields):
-    command = ["tshark", "-r", pcap, "-T", "fields", "-E", "separator=|"]
+    command = ["tshark", "-r", pcap] + TSHARK_HEURISTICS_OFF + ["-T", "fields", "-E", "separator=|"]
     for field in fields:
         command += ["-e", field]
     result = subprocess.run(command, capture_output=True, text=True)
