@@ -20,6 +20,7 @@ Limits of the design
 - After a step or set while a list runs, the fall of the gate-list settling flag is bounded (384 cycles) but not exact, so the outcomes of Qbv classes in that time are not predicted to the cycle.
 - The transmit DMA keeps at most 16 reads in flight, so a stream whose reads in flight N (see "Transmit reads and line rate" in the specification) is above 16 runs below 25 Gb/s. Random frames of 64 to 1,996 bytes in 1 to 4 unaligned buffers at a fixed latency of 1 us need N = 19.0 and run at 21.0 Gb/s at most by that arithmetic. At the random latency of 200 ns to 1 us that the requirements name, the same stream needs N = 11.9.
 - The random-length stream of ``throughput`` is at line rate with no position to spare on the simulator at seeds 7 and 101 to 103, and a small change of timing made seed 7 lose 69 cycles. The cause of that loss is not found, so the stream may miss line rate on other draws.
+- The random-length stream of ``throughput`` misses line rate on the Verilator build at seed 109: 25,846 cycles where 25,773 are allowed. A trace of the read channel and the transmit DMA read state (a copy of the testbench with a monitor, not committed) puts all 73 lost cycles in the first seven frames of the stream, before any frame was queued in the page store: frames 325, 326 and 327 were released 18, 54 and 1.5 cycles after the wire could have taken them. In every lost cycle all 16 read IDs were held by data reads and a data read was waiting (in 4 of the 72 cycles an ID returned and was taken the same cycle); no prefetch held an ID, staging held 325 to 367 of 512 beats, the order queue 24 to 29 of 64 steps, no reservation waited for pages and the read address channel never stalled. The IDs were full from the first descriptor return to cycle 18,000 or so (15.7 reads in flight on average), because the stream starts with an empty page store and because the first 16 reads were descriptor prefetches of rings 0 to 2 (64 entries), issued before any data read could exist, which delayed the first data read by one round trip. Over the whole stream N = 11.2 (5.53 reads a frame, 259.8 cycles mean hold, 128.9 cycles mean wire time), within 16, so the loss is the fill of the read path at the start of the stream, which the test's skip of four frames does not cover on this draw, and not a stream above the limit of the specification. The specification states no start-up allowance. Keeping four IDs from prefetches for rings that already hold a block (a trial copy, not committed) passed seeds 7, 101 to 104 and 106 to 110 but lost 13 cycles at seed 105, which passes without it, so it moves the loss to other draws and does not remove it. Without it, the Verilator build passes the stream at seeds 7, 101 to 108 and 110.
 - Two full classes can hold the whole shared pool of the page store (2 x 32 pages), and a third class then streams with its own 8 pages only. ``make test TEST=cbs_rate`` saw the line idle for 6,712 bytes in the first 5 us while two shaped classes filled the pool, and full rate after that.
 - The scheduler keeps best-effort frames away from a pending launch time with a wire time taken at +1000 ppm, so it can lose up to one start position before a launch-time frame.
 - OutPktsTooLong never counts, because a frame too long for the SecY is refused earlier as DESC_ERROR. A transmit frame released or completed during the counter sweep after the hard reset is not counted.
