@@ -7,7 +7,7 @@ Failing tests
 -------------
 
 - ``cbs_rate`` and ``throughput`` fail on the simulator at their list seeds and are listed with their reasons in ``dv/known_failing.list``. The new gate-list tests changed the random streams that the simulator draws for other tests. On its new stream ``cbs_rate`` finds the line busy only 98.61 % while best-effort frames wait, because its two shaped classes hold the whole shared pool of the page store (see Limits of the design). ``throughput`` misses line rate on its new random-length stream by 54 cycles in 26,175, and its cause is not found. The same change of stream exposed a clock fault in ``time_capture`` (a replaced slew still added its nanosecond in the cycle the new slew took over), which is fixed.
-- Before the merge of this release's changes, ``throughput`` was also run outside CI at seeds 101 to 110 on both simulators. Verilator seed 109 missed line rate (25,846 cycles where 25,773 are allowed), and at Verilator seed 105 the rate held but the capture check failed because tshark reports a decrypted PTP frame with a random body as malformed (``eth:ethertype:ptp:prp``).
+- Before the merge of this release's changes, ``throughput`` was also run outside CI at seeds 101 to 110 on both simulators. Verilator seed 109 missed line rate (25,846 cycles where 25,773 are allowed), and at Verilator seed 105 the rate held but the capture check failed because tshark reports a decrypted PTP frame with a random body as malformed (``eth:ethertype:ptp:prp``). The capture checks now turn off tshark's PRP trailer heuristic, because the block sends no PRP and every decrypted byte is compared with the posted frame, and seed 105 passes since.
 
 Limits of the design
 --------------------
