@@ -57,8 +57,9 @@ Verification gaps
 - The include fragments (``.svh``) are not formatted, because the formatter reads each file alone and would take away the indentation of the module body they belong to.
 - The gate-level run (``make gatesim``) uses the synthesized ``ul_top`` netlist with cell timing off, not a routed netlist. Only ``smoke``, ``smoke_10g``, ``macsec_bidir`` and ``hard_reset`` were run on it, outside CI. Its check covers valids, readies, ``wlast``, ``wstrb``, ``xgmii_txc``, ``xgmii_tx_valid``, interrupts and time pins, not addresses, data or response codes.
 - The RTL regression starts from a two-state random state, so RTL that relies on ``if (X)`` taking the else branch is found only by the gate-level run. Two such places were fixed (``ul_axi_arb`` write strobes and last, and ``ul_txdma_cpl`` retire), and logic that the four gate-level tests do not reach may hold others. Synthesis gives a fixed power-up value to 1,183 register bits that no reset sets and that hold a constant, so the gate-level run cannot show X on them.
-- ``qbv_random`` aims one gated launch time in four at an opening of its class, but lists that give the class no opening before the end of a run leave fewer. The listed seeds placed 182 of 933 (about 20 %).
+- ``qbv_random`` aims a share of the gated launch times at an opening of their class or at the first position after it, but lists that give the class no opening before the end of a run leave fewer. The twelve listed lines placed 199 of 1,043 gated launch times at an opening (about 19 %), as counted by ``make test`` on the release candidate.
 - The test model accepts either outcome for Qbv decisions in the 393 cycles after a step or set while a list runs, and within about 40 ns of time ahead around a cancel or replace of a known change. It does not use the exact report cycles w + 3 to w + 7 of a cancel or replace.
+- The test model also accepts either OK or GATE for a gated frame whose /S/ lies within about 1.3 us after a step or set, because a window open across the cycle start at which the engine ends its catch-up is reported with that cycle start as its opening. The refusal tests check the interrupt of a refused commit to the cycle (w + 277), but not the ERROR bit (w + 276) or the clearing of PENDING (w + 275).
 - The test model does not model a forward or backward slew in the gate check, and no top-level test runs a slew with gated frames, so the slew allowance K and the slew distances of the release rules are not checked at the top level (the unit tests ``txsched_slew_*`` run slews through the scheduler).
 - The shaper tests judge the gate at the time ahead of the slot, not at the lead time of cycle t - 7 that the shaper sees.
 - ``gcl_nolist_step`` and ``gcl_nolist_step_10g`` run at the nominal rate only, without a slew. A step or set while no list runs is not tested with a rate offset or while a slew runs.
