@@ -27,6 +27,8 @@ COVER_POINTS ?= dv/coverage/cover_points.txt
 EXCLUSIONS   ?= dv/coverage/exclusions.txt
 COV_KNOWN    ?= dv/known_failing.list,dv/known_failing_verilator.list
 COV_MINIMUM  ?= 90
+# Wall-clock limit of one Verilator test; rx_replay_bad_icv needs about 9 CPU minutes there
+COV_TIMEOUT  ?= 1800
 SIM_CONFIG   ?= dv/coverage/coverage.vlt
 SIM_BUILD_JOBS ?= $(JOBS)
 export SIM_CONFIG SIM_BUILD_JOBS
@@ -58,7 +60,7 @@ coverage:
 	rm -rf $(BUILD)/coverage
 	@run=0; \
 	$(PYTHON) dv/run_tests.py --sim-cmd "$(SIM_verilator)" --sim-name verilator --prebuild \
-	  --jobs $(JOBS) --timeout $(TIMEOUT) --build $(BUILD)/coverage --known $(COV_KNOWN) \
+	  --jobs $(JOBS) --timeout $(COV_TIMEOUT) --build $(BUILD)/coverage --known $(COV_KNOWN) \
 	  --results $(BUILD)/coverage/results.tsv $(RUN_OPTIONS) || run=1; \
 	$(PYTHON) dv/coverage/report.py --results $(BUILD)/coverage/results.tsv --known $(COV_KNOWN) \
 	  --merged $(BUILD)/coverage/merged.dat --points $(COVER_POINTS) --exclusions $(EXCLUSIONS) \
