@@ -31,7 +31,7 @@ Layout
 
 - Layout is unit by unit. ul_top is synthesized and timed but not laid out, and each unit's ports are timed with a minimum delay of 0 ps against the clock pin of one of the unit's own flip-flops, which stands for a far-side register on a balanced top-level tree, so hold across unit boundaries and the skew between units are checked by no layout.
 - The router's own DRC count is the only rule check of the layouts. No KLayout DRC or LVS of the GDS is run, because the ASAP7 platform has no sign-off deck beyond the flow's.
-- ul_csr still takes 3,835 hold buffers, mostly on short input paths and behind the key store RAM, whose clock pin the tree reaches about 250 ps before the registers. Eight units (all but ul_csr, ul_secy_rx and ul_txsched) were last laid out under the earlier fixed minimum delay of 120 ps, and their layout rows in the README come from that run.
+- ul_csr still takes 3,835 hold buffers, mostly on short input paths and behind the key store RAM, whose clock pin the tree reaches about 250 ps before the registers. Seven units (all but ul_csr, ul_secy_rx, ul_txsched and ul_txdma) were last laid out under the earlier fixed minimum delay of 120 ps, and their layout rows in the README come from that run.
 - The equivalence proofs start from a two-cycle reset with the registers free, and the macros are boxes compared at their pins, so their contents are not covered.
 - ``make pnr`` has not been run as one command over all eleven units. The units were laid out and proved with the same scripts one or two at a time.
 - The static slack of ul_txdma shifts by tens of picoseconds with changes elsewhere in the unit. A form of the ring prefetch compare that was not kept met the ring paths but left one adder output in ``u_rd`` driving the read addresses of eight staging macros without a buffer (-23.5 ps), and a completion path from ``cfg.txc_base`` at -18.3 ps.
