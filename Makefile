@@ -36,6 +36,10 @@ export SIM_CONFIG SIM_BUILD_JOBS
 # Extra options of the regression runner, such as --save-durations
 RUN_OPTIONS ?=
 
+# Rows of dv/tests/durations.txt that order the tests: sim for the event simulator and
+# cov for the Verilator builds, which are the coverage builds
+DURATIONS_KEY = $(if $(filter verilator,$(SIM)),cov,sim)
+
 # Run every list line, or one test with TEST=name [SEED=n]
 ifneq ($(TEST),)
   TEST_SELECT = --test $(TEST) $(if $(SEED),--seed $(SEED))
@@ -53,13 +57,13 @@ lint:
 	@echo "lint: passed"
 
 test:
-	$(PYTHON) dv/run_tests.py --sim-cmd "$(SIM_CMD)" --sim-name $(SIM) \
+	$(PYTHON) dv/run_tests.py --sim-cmd "$(SIM_CMD)" --sim-name $(SIM) --durations-key $(DURATIONS_KEY) \
 	  --jobs $(JOBS) --timeout $(TIMEOUT) --build $(BUILD)/test $(TEST_SELECT) $(RUN_OPTIONS)
 
 coverage:
 	rm -rf $(BUILD)/coverage
 	@run=0; \
-	$(PYTHON) dv/run_tests.py --sim-cmd "$(SIM_verilator)" --sim-name verilator --prebuild \
+	$(PYTHON) dv/run_tests.py --sim-cmd "$(SIM_verilator)" --sim-name verilator --durations-key cov --prebuild \
 	  --jobs $(JOBS) --timeout $(COV_TIMEOUT) --build $(BUILD)/coverage --known $(COV_KNOWN) \
 	  --results $(BUILD)/coverage/results.tsv $(RUN_OPTIONS) || run=1; \
 	$(PYTHON) dv/coverage/report.py --results $(BUILD)/coverage/results.tsv --known $(COV_KNOWN) \
