@@ -112,19 +112,42 @@ def source_bytes(filelist):
     return total
 
 
+def descendants(pid):
+    """Ids of the processes below one process, read from /proc."""
+    children = {}
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit():
+            continue
+        try:
+            with open(f"/proc/{entry}/stat") as handle:
+                parent = int(handle.read().rsplit(")", 1)[1].split()[1])
+        except (OSError, IndexError, ValueError):
+            continue
+        children.setdefault(parent, []).append(int(entry))
+    found = []
+    pending = [pid]
+    while pending:
+        for child in children.get(pending.pop(), []):
+            found.append(child)
+            pending.append(child)
+    return found
+
+
 def run_measured(command, log, env, timeout):
     """Run a command and return its exit code, or None on a time-out, and its CPU seconds."""
     process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, env=env)
     expired = threading.Event()
 
     # Signal the process by its id, since Popen.kill() would poll and could reap it
-    # before wait4 reads its usage
+    # before wait4 reads its usage. Kill what it started too, because a simulator
+    # under a wrapper script would otherwise run on after the wrapper to its own end.
     def stop():
         expired.set()
-        try:
-            os.kill(process.pid, signal.SIGKILL)
-        except ProcessLookupError:
-            pass
+        for pid in descendants(process.pid) + [process.pid]:
+            try:
+                os.kill(pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
 
     timer = threading.Timer(timeout, stop) if timeout else None
     if timer:
