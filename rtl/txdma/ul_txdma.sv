@@ -152,7 +152,10 @@ module ul_txdma
       .entry_error (entry_error),
       .pop_valid   (pop_valid),
       .pop_ring    (pop_ring),
-      .ring_hold   (ring_hold)
+      .ring_hold   (ring_hold),
+      .admit_valid (cmd_push),
+      .admit_ring  (cmd_in.ring),
+      .admit_gather(gather_push)
   );
 
   assign cfg.txr_head = ring_head;

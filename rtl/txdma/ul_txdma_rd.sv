@@ -168,8 +168,9 @@ module ul_txdma_rd
   assign data_want = step_valid && order_room
                    && ((STAGE_LEVEL_W'(STAGE_DEPTH) - stage_used) >= STAGE_LEVEL_W'(step.beats));
   // Give data reads the IDs first unless the prefetching ring is close to running dry, because
-  // the drain waits for data in issue order and a ring with blocks in hand does not
-  assign pf_want = pf_valid && (ids_spare || !data_pending) && (pf_urgent || !data_want);
+  // the drain waits for data in issue order and a ring with blocks in hand does not. A ring that
+  // is running dry alternates with data reads even when few IDs are free, or its class stops.
+  assign pf_want = pf_valid && (pf_urgent || ((ids_spare || !data_pending) && !data_want));
   assign grant_data = load_ok && data_want && (!pf_want || !prefer_pf);
   assign grant_pf = load_ok && pf_want && !grant_data;
 

@@ -39,13 +39,20 @@ module ul_txdma_ring
     input  logic [    CLASS_W-1:0] pop_ring,
 
     // Rings passed over by admission fetch no further blocks
-    input logic [NUM_CLASSES-1:0] ring_hold
+    input logic [NUM_CLASSES-1:0] ring_hold,
+
+    // Admitted frames, to tell rings whose frames need data reads
+    input logic               admit_valid,
+    input logic [CLASS_W-1:0] admit_ring,
+    input logic               admit_gather
 );
 
   localparam int unsigned BLOCK_COUNT_W = PF_BLOCK_W + 1;
   localparam int unsigned QUEUE_COUNT_W = RING_QUEUE_W + 1;
   localparam int unsigned ENTRY_ADDR_SHIFT = 6;
   localparam int unsigned PAGE_ENTRIES_W = 6;
+  localparam int unsigned GATHER_IDS_MAX = 8;
+  localparam int unsigned GATHER_IDS_W = 5;
 
   // Ring state
   logic [      RING_IDX_W-1:0] fetch_index      [NUM_CLASSES];
@@ -62,6 +69,12 @@ module ul_txdma_ring
   logic [       PF_BLOCKS-1:0] block_filled;
   logic [PF_BLOCK_ENTRIES-1:0] entry_failed     [  PF_BLOCKS];
   logic [PF_ENTRY_COUNT_W-1:0] block_entries    [  PF_BLOCKS];
+  logic [         CLASS_W-1:0] block_ring       [  PF_BLOCKS];
+  logic [       PF_BLOCKS-1:0] block_gather;
+  logic [   QUEUE_COUNT_W-1:0] filled_count     [NUM_CLASSES];
+  logic [     NUM_CLASSES-1:0] ring_gather;
+  logic [    GATHER_IDS_W-1:0] gather_ids;
+  logic                        gather_room;
 
   // Registered candidates
   logic [     NUM_CLASSES-1:0] cand_work;
@@ -72,6 +85,7 @@ module ul_txdma_ring
   // Selection
   logic [     NUM_CLASSES-1:0] ring_empty;
   logic [     NUM_CLASSES-1:0] ring_low;
+  logic [     NUM_CLASSES-1:0] ring_waiting;
   logic [     NUM_CLASSES-1:0] eligible;
   logic [     NUM_CLASSES-1:0] eligible_starved;
   logic [   BLOCK_COUNT_W-1:0] empty_rings;
@@ -159,18 +173,25 @@ module ul_txdma_ring
     empty_rings = '0;
     for (int r = 0; r < NUM_CLASSES; r++) begin
       ring_empty[r] = (queue_count[r] == '0);
-      ring_low[r]   = (queue_count[r] <= QUEUE_COUNT_W'(1));
-      empty_rings   = empty_rings + BLOCK_COUNT_W'(ring_empty[r]);
+      ring_low[r] = (queue_count[r] <= QUEUE_COUNT_W'(1));
+      ring_waiting[r] = !ring_empty[r] && (filled_count[r] == '0);
+      empty_rings = empty_rings + BLOCK_COUNT_W'(ring_empty[r]);
     end
     shared_ok = (free_count > empty_rings);
   end
 
-  // Serve starved rings first, then by class
+  // Serve starved rings first, then by class. Descriptor reads of rings whose frames need data
+  // reads hold at most GATHER_IDS_MAX IDs, and such a ring whose blocks are all in flight waits
+  // for one of them. After an idle period the data reads of the first frames therefore find
+  // free IDs instead of waiting a round trip behind prefetches.
+  assign gather_room = (gather_ids < GATHER_IDS_W'(GATHER_IDS_MAX));
+
   always_comb begin
     select_found = 1'b0;
     select_ring  = '0;
     for (int r = 0; r < NUM_CLASSES; r++) begin
       eligible[r] = fetch_enable && cand_work[r] && !just_issued[r] && !ring_hold[r]
+                  && (!ring_gather[r] || (gather_room && !ring_waiting[r]))
                   && (queue_count[r] != QUEUE_COUNT_W'(RING_QUEUE_DEPTH))
                   && (ring_empty[r] || shared_ok);
       eligible_starved[r] = eligible[r] && ring_empty[r];
@@ -269,6 +290,53 @@ module ul_txdma_ring
     if (issue) begin
       queue[select_ring][queue_wr[select_ring]] <= alloc_block;
       block_entries[alloc_block] <= pf_entries;
+      block_ring[alloc_block] <= select_ring;
+    end
+  end
+
+  // Track the kind of each ring's last admitted frame and the IDs of gathered rings' blocks
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      ring_gather  <= '1;
+      block_gather <= '0;
+      gather_ids   <= '0;
+    end else begin
+      logic taken;
+      logic returned;
+      if (admit_valid) begin
+        ring_gather[admit_ring] <= admit_gather;
+      end
+      if (issue) begin
+        block_gather[alloc_block] <= ring_gather[select_ring];
+      end
+      taken = issue && ring_gather[select_ring];
+      returned = fill_valid && block_gather[fill_block];
+      if (taken && !returned) begin
+        gather_ids <= gather_ids + 1'b1;
+      end else if (returned && !taken) begin
+        gather_ids <= gather_ids - 1'b1;
+      end
+    end
+  end
+
+  // Count the returned blocks that each ring holds
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      for (int r = 0; r < NUM_CLASSES; r++) begin
+        filled_count[r] <= '0;
+      end
+    end else begin
+      for (int r = 0; r < NUM_CLASSES; r++) begin
+        logic add;
+        logic remove;
+        add = fill_valid && (block_ring[fill_block] == CLASS_W'(r));
+        remove = pop_valid && pop_last && (pop_ring == CLASS_W'(r));
+        if (add && !remove) begin
+          filled_count[r] <= filled_count[r] + 1'b1;
+        end else if (remove && !add) begin
+          filled_count[r] <= filled_count[r] - 1'b1;
+        end
+      end
     end
   end
 

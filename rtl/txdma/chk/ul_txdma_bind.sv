@@ -61,5 +61,7 @@ bind ul_txdma ul_txdma_chk u_txdma_chk (
     .info_level     (u_info_fifo.level),
     .info_hold      (u_info_fifo.hold_count),
     .free_level     (u_free_fifo.level),
-    .free_hold      (u_free_fifo.hold_count)
+    .free_hold      (u_free_fifo.hold_count),
+    .gather_ids     (u_ring.gather_ids),
+    .prefetch_ids   (u_rd.id_prefetch & ~u_rd.id_free)
 );

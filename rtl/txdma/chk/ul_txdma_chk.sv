@@ -76,7 +76,11 @@ module ul_txdma_chk
     input logic [  $clog2(INFO_FIFO_DEPTH+1)-1:0] info_level,
     input logic [                            1:0] info_hold,
     input logic [  $clog2(FREE_FIFO_DEPTH+1)-1:0] free_level,
-    input logic [                            1:0] free_hold
+    input logic [                            1:0] free_hold,
+
+    // Prefetch IDs
+    input logic [            4:0] gather_ids,
+    input logic [TX_READ_IDS-1:0] prefetch_ids
 );
 
   localparam int unsigned READ_IDS = 16;
@@ -262,6 +266,15 @@ module ul_txdma_chk
   assert property (@(posedge clk) disable iff (!rst_n || cleared) free_push |-> free_in_ready);
   chunk_room :
   assert property (@(posedge clk) disable iff (!rst_n || cleared) chunk_push |-> chunk_in_ready);
+
+  // Descriptor reads of gathered rings stay within their share of the read IDs
+  localparam int unsigned GATHER_IDS_LIMIT = 8;
+
+  gather_ids_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || cleared)
+    (gather_ids <= 5'(GATHER_IDS_LIMIT)) && (32'(gather_ids) <= $countones(
+      prefetch_ids
+  )));
 
   // A gathered frame starts only with all its reads returned, so it never waits for data
   gather_data_in :
