@@ -837,7 +837,7 @@ A descriptor with INLINE set and NUM_BUFFERS 0 always occupies 1 + ceil(min(FRAM
 Transmit reads and line rate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The transmit DMA reads descriptors and gather buffers with IDs 0x00 to 0x0F, at most 16 reads at a time, and frees an ID with the last beat of its read. Descriptors are prefetched in blocks of up to four ring entries, one read of up to 256 bytes. A block never crosses a 4 KB boundary or the end of the ring. A ring that still holds more than one unconsumed block is fetched only in whole blocks of four entries, so a ring that software keeps full costs a quarter of a read per entry. Each gather buffer is read in bursts of 16 beats counted from the beat that holds its first byte, and a burst is cut short only at the end of the buffer or at a 4 KB boundary. A buffer of B bytes that starts at byte offset o within a 16-byte beat and crosses no 4 KB boundary therefore takes ceil(ceil((o mod 16 + B) / 16) / 16) reads. Data reads take a free ID before a prefetch for a ring that still holds a block. While a data read waits, a prefetch is issued only when more than four IDs are free, also for a ring that holds no block, so that prefetches never take the last IDs that admitted frames need.
+The transmit DMA reads descriptors and gather buffers with IDs 0x00 to 0x0F, at most 16 reads at a time, and frees an ID with the last beat of its read. Descriptors are prefetched in blocks of up to four ring entries, one read of up to 256 bytes. A block never crosses a 4 KB boundary or the end of the ring. A ring that still holds more than one unconsumed block is fetched only in whole blocks of four entries, so a ring that software keeps full costs a quarter of a read per entry. Each gather buffer is read in bursts of 16 beats counted from the beat that holds its first byte, and a burst is cut short only at the end of the buffer or at a 4 KB boundary. A buffer of B bytes that starts at byte offset o within a 16-byte beat and crosses no 4 KB boundary therefore takes ceil(ceil((o mod 16 + B) / 16) / 16) reads. A ring counts as gathered while its last admitted frame needs data reads, and from reset or soft reset until it admits its first frame. Descriptor reads issued for gathered rings hold at most 8 IDs in all, and a gathered ring whose blocks are all still in flight asks for no further block until one of them returns. Data reads take a free ID before a prefetch for a ring that holds two or more blocks (counting blocks in flight), and while a data read waits such a prefetch is issued only when more than four IDs are free. A prefetch for a ring that holds at most one block alternates with data reads when both wait, so that the next block of a ring close to running dry takes the next free ID or the one after it, however busy the data reads are.
 
 A gathered frame is written to the page store only when every one of its reads has returned. An inline frame or an error record needs no read and may reach the page store ahead of a gathered frame of another class that waits for its data. Frames of one class always reach the page store in ring order.
 
@@ -932,6 +932,36 @@ The table gives the arithmetic of the streams that the tests measure. It counts 
      - no, 16.2 Gb/s at most
 
 The figures are computed from the layout of each stream, not measured. A 64-byte frame in a gather buffer needs 1.25 reads for 112 wire bytes (N = 23.4 at 200 ns to 1 us), so send short frames inline.
+
+A stream that starts after an idle period first has to fill the read path and the page store. Its start-up interval runs from the TAIL write that makes a ring non-empty to the first frame after which line rate holds. On a stream whose N is at most 16, every frame whose /S/ lies at or after the end of the interval starts at the first start position that the previous frame leaves free. The interval is set by the round trips at the longest latency of 1 us (T_hold = 1.07 us):
+
+.. list-table:: Start-up interval of a transmit stream at 1 us
+   :header-rows: 1
+   :widths: 70 15 15
+
+   * - Step
+     - Time
+     - Cycles
+   * - Descriptor round trip of the first block of each ring
+     - 1.07 us
+     - 418
+   * - Data round trip of the first frames, whose reads find at least 8 free IDs
+     - 1.07 us
+     - 418
+   * - Fill of the page store, one more data round trip
+     - 1.07 us
+     - 418
+   * - Drain of a frame of FRAME_LEN 1,996 into the page store at 16 bytes a cycle
+     - 0.32 us
+     - 125
+   * - Release to /S/
+     - 0.08 us
+     - 32
+   * - Start-up interval
+     - 3.61 us
+     - 1,411
+
+The frames of the first data round trip leave while the reads of the second are in flight, and only after the second round trip does the page store hold the frames of a whole round trip of reads, which cover a stretch of the stream above its mean. The interval is 3.4 round trips at 1 us, and it is shorter at a shorter latency.
 
 Transmit completion record
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
