@@ -842,7 +842,8 @@ module tb_tests
 
   // Post frames with TAIL held, then start every class and the receive stream together
   task automatic throughput_phase(int tx_count, bit short_frames, int rx_first, int rx_count,
-                                  output int wire_first, output int wire_last);
+                                  output int wire_first, output int wire_last,
+                                  output longint tail_cycle);
     tb_top.sw.hold_tail = 1;
     if (short_frames) begin
       for (int i = 0; i < tx_count; i++) begin
@@ -856,6 +857,7 @@ module tb_tests
     end
     tb_top.sw.hold_tail = 0;
     wire_first = tb_top.pcs_tx.frames.size();
+    tail_cycle = tb_top.cycle;
     fork
       tb_top.sw.tx_flush_tails();
       rx_send_stim(rx_first, rx_count);
@@ -877,11 +879,25 @@ module tb_tests
     return span;
   endfunction
 
+  // Start-up interval of a transmit stream, 3.61 us at 2.56 ns (see "Transmit reads and line
+  // rate" in the specification)
+  localparam longint TX_START_CYCLES = 1411;
+
+  // First frame of a stream whose /S/ lies at or after the start-up interval, counted from the
+  // cycle before the first TAIL write
+  function automatic int tx_first_after(int first, int last, longint from_cycle);
+    for (int i = first; i <= last; i++) begin
+      if (tb_top.pcs_tx.frames[i].start_cycle >= from_cycle + TX_START_CYCLES) return i;
+    end
+    return last;
+  endfunction
+
   // Line-rate MACsec in both directions at random memory latency, short frames then random lengths
   localparam int THROUGHPUT_SHORT = 400;
   localparam int THROUGHPUT_SHORT_TX = 320;
-  localparam int THROUGHPUT_RANDOM_TX = 204;
+  localparam int THROUGHPUT_RANDOM_TX = 212;
   localparam int THROUGHPUT_EDGE_BYTES = 4;
+  localparam int THROUGHPUT_MIN_WINDOW = 200;
 
   task automatic test_throughput();
     int short_first;
@@ -896,6 +912,10 @@ module tb_tests
     longint random_span;
     longint short_cycles;
     longint random_cycles;
+    longint short_tail;
+    longint random_tail;
+    int short_from;
+    int random_from;
     logic [31:0] drops;
     logic [31:0] cause;
     set_memory_random(1);
@@ -909,33 +929,47 @@ module tb_tests
 
     $display("%s: 64-byte stream, %0d transmit and %0d receive frames", name, THROUGHPUT_SHORT_TX,
              THROUGHPUT_SHORT);
-    throughput_phase(THROUGHPUT_SHORT_TX, 1'b1, 0, THROUGHPUT_SHORT, short_first, short_last);
+    throughput_phase(THROUGHPUT_SHORT_TX, 1'b1, 0, THROUGHPUT_SHORT, short_first, short_last,
+                     short_tail);
     $display("%s: random-length stream, %0d transmit and %0d receive frames", name,
              THROUGHPUT_RANDOM_TX, stim_frames.size() - THROUGHPUT_SHORT);
     throughput_phase(THROUGHPUT_RANDOM_TX, 1'b0, THROUGHPUT_SHORT,
-                     stim_frames.size() - THROUGHPUT_SHORT, random_first, random_last);
+                     stim_frames.size() - THROUGHPUT_SHORT, random_first, random_last, random_tail);
 
-    // Skip the pipeline fill at the start of each stream
-    tx_short  = tx_rate(short_first + 20, short_last);
-    tx_random = tx_rate(random_first + 4, random_last);
+    // Measure each stream from the end of its start-up interval
+    short_from  = tx_first_after(short_first, short_last, short_tail);
+    random_from = tx_first_after(random_first, random_last, random_tail);
+    $display("%s: start-up interval %0d cycles, streams measured from frames %0d and %0d", name,
+             TX_START_CYCLES, short_from, random_from);
+    if (short_last - short_from < THROUGHPUT_MIN_WINDOW
+        || random_last - random_from < THROUGHPUT_MIN_WINDOW) begin
+      fail($sformatf(
+           "measured windows of %0d and %0d frames, below %0d",
+           short_last - short_from,
+           random_last - random_from,
+           THROUGHPUT_MIN_WINDOW
+           ));
+    end
+    tx_short  = tx_rate(short_from, short_last);
+    tx_random = tx_rate(random_from, random_last);
     rx_short  = rx_rate(0, THROUGHPUT_SHORT - 1);
     rx_random = rx_rate(THROUGHPUT_SHORT, stim_frames.size() - 1);
     $display(
         "%s: 64-byte stream: transmit %.3f Gb/s over frames %0d to %0d, receive offered %.3f Gb/s",
-        name, tx_short, short_first + 20, short_last, rx_short);
+        name, tx_short, short_from, short_last, rx_short);
     $display(
         "%s: random-length stream: transmit %.3f Gb/s over frames %0d to %0d, receive offered %.3f Gb/s",
-        name, tx_random, random_first + 4, random_last, rx_random);
+        name, tx_random, random_from, random_last, rx_random);
     // The window is counted in whole cycles from /S/ to /S/, so a lane-4 start at either edge
     // can add half a cycle (4 bytes) to the line-rate span and nothing else. The bound is
     // 8 x cycles <= span + 4 bytes, which one start position (4 bytes) lost in every hundred
     // frames exceeds on windows of 200 frames or more.
-    short_span = tx_line_span(short_first + 20, short_last);
-    random_span = tx_line_span(random_first + 4, random_last);
+    short_span = tx_line_span(short_from, short_last);
+    random_span = tx_line_span(random_from, random_last);
     short_cycles = tb_top.pcs_tx.frames[short_last].start_cycle
-                 - tb_top.pcs_tx.frames[short_first + 20].start_cycle;
+                 - tb_top.pcs_tx.frames[short_from].start_cycle;
     random_cycles = tb_top.pcs_tx.frames[random_last].start_cycle
-                  - tb_top.pcs_tx.frames[random_first + 4].start_cycle;
+                  - tb_top.pcs_tx.frames[random_from].start_cycle;
     $display("%s: 64-byte stream: %0d cycles for a line-rate span of %0d bytes", name,
              short_cycles, short_span);
     $display("%s: random-length stream: %0d cycles for a line-rate span of %0d bytes", name,

@@ -661,6 +661,7 @@
     localparam int TX_FRAMES = 320;
     int first;
     int last;
+    longint tail_cycle;
     real tx_gbps;
     real rx_gbps;
     logic [31:0] drops;
@@ -674,7 +675,7 @@
     rx_install_stim_keys();
     tb_top.sw.rx_secy_config(VALIDATE_STRICT, 1'b1, 0);
     $display("%s: %0d transmit and %0d receive 64-byte MACsec frames", name, TX_FRAMES, RX_FRAMES);
-    throughput_phase(TX_FRAMES, 1'b1, 0, RX_FRAMES, first, last);
+    throughput_phase(TX_FRAMES, 1'b1, 0, RX_FRAMES, first, last, tail_cycle);
     cnt_count_stim(0, RX_FRAMES);
     tx_gbps = tx_rate(first + 20, last);
     rx_gbps = rx_rate(0, RX_FRAMES - 1);
