@@ -3,7 +3,7 @@
 mode prove
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
 read_slang ul_secy_rx_pn.sv pn_proof.sv
