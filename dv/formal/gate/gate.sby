@@ -9,7 +9,9 @@ mode prove
 depth 14
 
 [engines]
-smtbmc bitwuzla
+# Each step on the solver that was cheaper for it
+smtbmc --basecase yices
+smtbmc --induction bitwuzla
 
 [script]
 read_slang ul_pkg.sv ul_txsched_gcl_pkg.sv ul_txsched_slots.sv ul_txsched_gate.sv gate_proof.sv --top gate_proof
