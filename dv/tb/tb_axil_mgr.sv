@@ -76,6 +76,7 @@ module tb_axil_mgr
     logic [31:0] data;
     logic [3:0] strb;
     int serial;
+    bit keep;
   } request_t;
 
   request_t requests[$];
@@ -84,6 +85,10 @@ module tb_axil_mgr
   bit aborting;
   logic [31:0] result_data;
   logic [1:0] result_resp;
+
+  // Results of the reads that read_batch queued, by serial number
+  logic [31:0] kept_data[int];
+  logic [1:0] kept_resp[int];
 
   initial begin
     forever begin
@@ -95,6 +100,10 @@ module tb_axil_mgr
       r = requests[0];
       if (r.is_write) do_write(r.addr, r.data, result_resp, r.strb);
       else do_read(r.addr, result_data, result_resp);
+      if (r.keep && !aborting) begin
+        kept_data[r.serial] = result_data;
+        kept_resp[r.serial] = result_resp;
+      end
       if (requests.size() != 0) void'(requests.pop_front());
       if (finished < r.serial) finished = r.serial;
     end
@@ -108,6 +117,7 @@ module tb_axil_mgr
     r.addr = addr;
     r.data = data;
     r.strb = strb;
+    r.keep = 0;
     r.serial = ++issued;
     requests.push_back(r);
     while (finished < r.serial) @(posedge clk);
@@ -122,11 +132,47 @@ module tb_axil_mgr
     r.addr = addr;
     r.data = '0;
     r.strb = '0;
+    r.keep = 0;
     r.serial = ++issued;
     requests.push_back(r);
     while (finished < r.serial) @(posedge clk);
     data = result_data;
     resp = result_resp;
+  endtask
+
+  // Read registers in order, each read issued as soon as the one before has ended. The
+  // caller waits once for the whole list instead of handing over every read, which saves
+  // about half the cycles of a long list.
+  task automatic read_batch(input logic [CSR_ADDR_W-1:0] addrs[$], output logic [31:0] data[$],
+                            output logic [1:0] resps[$]);
+    request_t r;
+    int first;
+    first = issued + 1;
+    foreach (addrs[i]) begin
+      r.is_write = 0;
+      r.addr = addrs[i];
+      r.data = '0;
+      r.strb = '0;
+      r.keep = 1;
+      r.serial = ++issued;
+      requests.push_back(r);
+    end
+    while (finished < r.serial) @(posedge clk);
+
+    // Collect the results, unknown for a read that an abort dropped
+    data.delete();
+    resps.delete();
+    for (int serial = first; serial <= r.serial; serial++) begin
+      if (kept_data.exists(serial)) begin
+        data.push_back(kept_data[serial]);
+        resps.push_back(kept_resp[serial]);
+        kept_data.delete(serial);
+        kept_resp.delete(serial);
+      end else begin
+        data.push_back('x);
+        resps.push_back(2'bxx);
+      end
+    end
   endtask
 
   task automatic do_write(input logic [CSR_ADDR_W-1:0] addr, input logic [31:0] data,

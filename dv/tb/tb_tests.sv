@@ -266,6 +266,12 @@ module tb_tests
 
   // Collect every expected receive frame and compare it with the model
   task automatic rx_check_all(int polls = 3000);
+    rx_collect_expected(polls);
+    rx_check_quiet();
+  endtask
+
+  // Collect the expected receive frames of every ring
+  task automatic rx_collect_expected(int polls);
     // Wait for the driver to finish first
     while (tb_top.pcs_rx.busy()) @(posedge clk);
     for (int r = 0; r < RX_RINGS; r++) begin
@@ -329,27 +335,32 @@ module tb_tests
         rx_compare(f, got);
       end
     end
-    // Nothing else may arrive
+  endtask
+
+  // Nothing else may arrive, 20 polls of each ring in turn
+  task automatic rx_check_quiet();
     for (int r = 0; r < RX_RINGS; r++) begin
       tb_rx_result got;
       bit found;
       tb_top.sw.rx_expect(r, got, found, 20);
-      if (found) begin
-        fail($sformatf(
-             "ring %0d: unexpected frame of %0d bytes, verdict %0d, SC %0d AN %0d PN %0h, timestamp %s",
-             r,
-             got.record.length,
-             got.record.verdict,
-             got.record.sc,
-             got.record.an,
-             got.record.pn,
-             mtime_str(
-                 got.timestamp
-             )
-             ));
-      end
+      if (found) rx_report_unexpected(got);
     end
   endtask
+
+  function automatic void rx_report_unexpected(tb_rx_result got);
+    fail($sformatf(
+         "ring %0d: unexpected frame of %0d bytes, verdict %0d, SC %0d AN %0d PN %0h, timestamp %s",
+         got.ring,
+         got.record.length,
+         got.record.verdict,
+         got.record.sc,
+         got.record.an,
+         got.record.pn,
+         mtime_str(
+             got.timestamp
+         )
+         ));
+  endfunction
 
   function automatic void rx_compare(rx_stim_frame f, tb_rx_result got);
     string where;

@@ -64,14 +64,46 @@
                             resp_low, resp_high));
   endtask
 
-  // Compare counters with the model, the first mismatches in full
-  task automatic cnt_compare(const ref int indexes[$], input string where);
+  // Read counters with one batch of register reads, each low word before its high word
+  task automatic cnt_read_batch(const ref int indexes[$], output logic [63:0] values[$],
+                                output bit oks[$]);
+    logic [CSR_ADDR_W-1:0] addrs[$];
+    logic [31:0] words[$];
+    logic [1:0] resps[$];
+    foreach (indexes[i]) begin
+      addrs.push_back(REG_COUNTERS + 16'(8 * indexes[i]));
+      addrs.push_back(REG_COUNTERS + 16'(8 * indexes[i] + 4));
+    end
+    tb_top.csr.read_batch(addrs, words, resps);
+    values.delete();
+    oks.delete();
+    foreach (indexes[i]) begin
+      bit ok;
+      values.push_back({words[2*i+1], words[2*i]});
+      ok = resps[2*i] === AXI_RESP_OKAY && resps[2*i+1] === AXI_RESP_OKAY;
+      oks.push_back(ok);
+      if (!ok) fail($sformatf("counter 0x%03h (%s) read returned %0d and %0d", indexes[i],
+                              cnt_name(indexes[i]), resps[2*i], resps[2*i+1]));
+    end
+  endtask
+
+  // Compare counters with the model, the first mismatches in full. With together set, the
+  // reads go out as one batch.
+  task automatic cnt_compare(const ref int indexes[$], input string where, input bit together = 0);
     int mismatches;
+    logic [63:0] values[$];
+    bit oks[$];
     mismatches = 0;
+    if (together) cnt_read_batch(indexes, values, oks);
     foreach (indexes[i]) begin
       logic [63:0] value;
       bit ok;
-      cnt_read(indexes[i], value, ok);
+      if (together) begin
+        value = values[i];
+        ok = oks[i];
+      end else begin
+        cnt_read(indexes[i], value, ok);
+      end
       if (ok && value !== cnt_model.get(indexes[i])) begin
         mismatches++;
         if (mismatches <= COUNT_REPORT_LIMIT) begin
@@ -108,7 +140,7 @@
         indexes.push_back(COUNT_RX_SA_BASE + 8 * (4 * f.info.sc + f.info.an) + k);
       end
     end
-    cnt_compare(indexes, where);
+    cnt_compare(indexes, where, 1'b1);
   endtask
 
   // Count stimulus frames that rx_send_stim has sent and the SecY model has decided
@@ -282,9 +314,35 @@
     where = $sformatf("%s frame %0d (SC %0d AN %0d PN %016h%s, lowest %016h, model %s)", round,
                       index, f.info.sc, f.info.an, f.info.sender_pn,
                       f.info.icv_intact ? "" : ", bad ICV", lowest, f.verdict.name());
-    rx_check_all(RX_FRAME_POLLS);
+    rx_collect_expected(RX_FRAME_POLLS);
+    cnt_check_quiet();
     if (secured) cnt_check_rx_pn(f.info.sc, f.info.an, where);
     cnt_compare_rx_frame(f, where);
+  endtask
+
+  // Nothing else may arrive. Each ring is polled 20 times at least 10 cycles apart, as
+  // rx_check_all does, but the four rings are read as one batch in every poll.
+  task automatic cnt_check_quiet();
+    logic [CSR_ADDR_W-1:0] addrs[$];
+    for (int r = 0; r < RX_RINGS; r++) begin
+      addrs.push_back(REG_RXR_BASE + 16'(RXR_STRIDE * r) + RXR_CPL_TAIL);
+    end
+    for (int poll = 0; poll < 20; poll++) begin
+      logic [31:0] tails[$];
+      logic [1:0] resps[$];
+      tb_top.csr.read_batch(addrs, tails, resps);
+      foreach (tails[r]) begin
+        if (resps[r] !== AXI_RESP_OKAY) begin
+          fail($sformatf("ring %0d: CPL_TAIL read returned %0d", r, resps[r]));
+        end else if (int'(tails[r][15:0]) != tb_top.sw.rx_cpl_head[r]) begin
+          tb_rx_result got;
+          bit found;
+          tb_top.sw.rx_expect(r, got, found, 1);
+          if (found) rx_report_unexpected(got);
+        end
+      end
+      repeat (10) @(posedge clk);
+    end
   endtask
 
   // Install the stimulus SAs again, which loads every next PN from the stimulus
