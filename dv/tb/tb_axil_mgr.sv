@@ -98,12 +98,12 @@ module tb_axil_mgr
         @(posedge clk);
       end
       r = requests[0];
+      if (r.keep) begin
+        do_read_batch();
+        continue;
+      end
       if (r.is_write) do_write(r.addr, r.data, result_resp, r.strb);
       else do_read(r.addr, result_data, result_resp);
-      if (r.keep && !aborting) begin
-        kept_data[r.serial] = result_data;
-        kept_resp[r.serial] = result_resp;
-      end
       if (requests.size() != 0) void'(requests.pop_front());
       if (finished < r.serial) finished = r.serial;
     end
@@ -140,9 +140,8 @@ module tb_axil_mgr
     resp = result_resp;
   endtask
 
-  // Read registers in order, each read issued as soon as the one before has ended. The
-  // caller waits once for the whole list instead of handing over every read, which saves
-  // about half the cycles of a long list.
+  // Read registers in order, back to back. The caller waits once for the whole list instead of
+  // handing over every read, which takes about a third of the cycles for a long list.
   task automatic read_batch(input logic [CSR_ADDR_W-1:0] addrs[$], output logic [31:0] data[$],
                             output logic [1:0] resps[$]);
     request_t r;
@@ -283,6 +282,63 @@ module tb_axil_mgr
     if (aborting) return;
     rready <= 1'b0;
     accesses++;
+    busy = 0;
+  endtask
+
+  // Serve the batch reads at the head of the queue. The next address goes out in the cycle
+  // of the data handshake, and RREADY stays high until the last read has ended.
+  task automatic do_read_batch();
+    int waited;
+    lock();
+    @(posedge clk);
+    if (aborting) return;
+    rready <= 1'b1;
+    while (requests.size() != 0 && requests[0].keep) begin
+      request_t r;
+      r = requests[0];
+      araddr  <= r.addr;
+      arvalid <= 1'b1;
+      waited = 0;
+      do begin
+        @(posedge clk);
+        if (aborting) return;
+        if (++waited > timeout_cycles) begin
+          $error("axil: read of %04h got no address handshake", r.addr);
+          errors++;
+          arvalid <= 1'b0;
+          rready  <= 1'b0;
+          void'(requests.pop_front());
+          finished = r.serial;
+          busy = 0;
+          return;
+        end
+      end while (arready !== 1'b1);
+      ar_cycle = cycle;
+      arvalid <= 1'b0;
+      // The response may come in the same cycle as the address handshake
+      while (rvalid !== 1'b1) begin
+        @(posedge clk);
+        if (aborting) return;
+        if (++waited > timeout_cycles) begin
+          $error("axil: read of %04h got no data", r.addr);
+          errors++;
+          rready <= 1'b0;
+          void'(requests.pop_front());
+          finished = r.serial;
+          busy = 0;
+          return;
+        end
+      end
+      r_cycle = cycle;
+      kept_data[r.serial] = rdata;
+      kept_resp[r.serial] = rresp;
+      accesses++;
+      void'(requests.pop_front());
+      finished = r.serial;
+    end
+    @(posedge clk);
+    if (aborting) return;
+    rready <= 1'b0;
     busy = 0;
   endtask
 
