@@ -87,28 +87,19 @@
     end
   endtask
 
-  // Compare counters with the model, the first mismatches in full. With together set, the
-  // reads go out as one batch.
-  task automatic cnt_compare(const ref int indexes[$], input string where, input bit together = 0);
+  // Compare counters with the model, the first mismatches in full
+  task automatic cnt_compare(const ref int indexes[$], input string where);
     int mismatches;
     logic [63:0] values[$];
     bit oks[$];
     mismatches = 0;
-    if (together) cnt_read_batch(indexes, values, oks);
+    cnt_read_batch(indexes, values, oks);
     foreach (indexes[i]) begin
-      logic [63:0] value;
-      bit ok;
-      if (together) begin
-        value = values[i];
-        ok = oks[i];
-      end else begin
-        cnt_read(indexes[i], value, ok);
-      end
-      if (ok && value !== cnt_model.get(indexes[i])) begin
+      if (oks[i] && values[i] !== cnt_model.get(indexes[i])) begin
         mismatches++;
         if (mismatches <= COUNT_REPORT_LIMIT) begin
           fail($sformatf("%s: counter 0x%03h %s reads %0d, model %0d", where, indexes[i],
-                         cnt_name(indexes[i]), value, cnt_model.get(indexes[i])));
+                         cnt_name(indexes[i]), values[i], cnt_model.get(indexes[i])));
         end
       end
     end
@@ -140,7 +131,7 @@
         indexes.push_back(COUNT_RX_SA_BASE + 8 * (4 * f.info.sc + f.info.an) + k);
       end
     end
-    cnt_compare(indexes, where, 1'b1);
+    cnt_compare(indexes, where);
   endtask
 
   // Count stimulus frames that rx_send_stim has sent and the SecY model has decided
