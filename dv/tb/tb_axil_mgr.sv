@@ -76,6 +76,7 @@ module tb_axil_mgr
     logic [31:0] data;
     logic [3:0] strb;
     int serial;
+    bit keep;
   } request_t;
 
   request_t requests[$];
@@ -85,6 +86,10 @@ module tb_axil_mgr
   logic [31:0] result_data;
   logic [1:0] result_resp;
 
+  // Results of the reads that read_batch queued, by serial number
+  logic [31:0] kept_data[int];
+  logic [1:0] kept_resp[int];
+
   initial begin
     forever begin
       request_t r;
@@ -93,6 +98,10 @@ module tb_axil_mgr
         @(posedge clk);
       end
       r = requests[0];
+      if (r.keep) begin
+        do_read_batch();
+        continue;
+      end
       if (r.is_write) do_write(r.addr, r.data, result_resp, r.strb);
       else do_read(r.addr, result_data, result_resp);
       if (requests.size() != 0) void'(requests.pop_front());
@@ -108,6 +117,7 @@ module tb_axil_mgr
     r.addr = addr;
     r.data = data;
     r.strb = strb;
+    r.keep = 0;
     r.serial = ++issued;
     requests.push_back(r);
     while (finished < r.serial) @(posedge clk);
@@ -122,11 +132,46 @@ module tb_axil_mgr
     r.addr = addr;
     r.data = '0;
     r.strb = '0;
+    r.keep = 0;
     r.serial = ++issued;
     requests.push_back(r);
     while (finished < r.serial) @(posedge clk);
     data = result_data;
     resp = result_resp;
+  endtask
+
+  // Read registers in order, back to back. The caller waits once for the whole list instead of
+  // handing over every read, which takes about a third of the cycles for a long list.
+  task automatic read_batch(input logic [CSR_ADDR_W-1:0] addrs[$], output logic [31:0] data[$],
+                            output logic [1:0] resps[$]);
+    request_t r;
+    int first;
+    first = issued + 1;
+    foreach (addrs[i]) begin
+      r.is_write = 0;
+      r.addr = addrs[i];
+      r.data = '0;
+      r.strb = '0;
+      r.keep = 1;
+      r.serial = ++issued;
+      requests.push_back(r);
+    end
+    while (finished < r.serial) @(posedge clk);
+
+    // Collect the results, unknown for a read that an abort dropped
+    data.delete();
+    resps.delete();
+    for (int serial = first; serial <= r.serial; serial++) begin
+      if (kept_data.exists(serial)) begin
+        data.push_back(kept_data[serial]);
+        resps.push_back(kept_resp[serial]);
+        kept_data.delete(serial);
+        kept_resp.delete(serial);
+      end else begin
+        data.push_back('x);
+        resps.push_back(2'bxx);
+      end
+    end
   endtask
 
   task automatic do_write(input logic [CSR_ADDR_W-1:0] addr, input logic [31:0] data,
@@ -237,6 +282,63 @@ module tb_axil_mgr
     if (aborting) return;
     rready <= 1'b0;
     accesses++;
+    busy = 0;
+  endtask
+
+  // Serve the batch reads at the head of the queue. The next address goes out in the cycle
+  // of the data handshake, and RREADY stays high until the last read has ended.
+  task automatic do_read_batch();
+    int waited;
+    lock();
+    @(posedge clk);
+    if (aborting) return;
+    rready <= 1'b1;
+    while (requests.size() != 0 && requests[0].keep) begin
+      request_t r;
+      r = requests[0];
+      araddr  <= r.addr;
+      arvalid <= 1'b1;
+      waited = 0;
+      do begin
+        @(posedge clk);
+        if (aborting) return;
+        if (++waited > timeout_cycles) begin
+          $error("axil: read of %04h got no address handshake", r.addr);
+          errors++;
+          arvalid <= 1'b0;
+          rready  <= 1'b0;
+          void'(requests.pop_front());
+          finished = r.serial;
+          busy = 0;
+          return;
+        end
+      end while (arready !== 1'b1);
+      ar_cycle = cycle;
+      arvalid <= 1'b0;
+      // The response may come in the same cycle as the address handshake
+      while (rvalid !== 1'b1) begin
+        @(posedge clk);
+        if (aborting) return;
+        if (++waited > timeout_cycles) begin
+          $error("axil: read of %04h got no data", r.addr);
+          errors++;
+          rready <= 1'b0;
+          void'(requests.pop_front());
+          finished = r.serial;
+          busy = 0;
+          return;
+        end
+      end
+      r_cycle = cycle;
+      kept_data[r.serial] = rdata;
+      kept_resp[r.serial] = rresp;
+      accesses++;
+      void'(requests.pop_front());
+      finished = r.serial;
+    end
+    @(posedge clk);
+    if (aborting) return;
+    rready <= 1'b0;
     busy = 0;
   endtask
 
