@@ -24,7 +24,9 @@ objdir="build/verilator/$top-$key"
 mkdir -p "$objdir" "$workdir"
 
 # Build with line, branch and user coverage. The design is compiled at -O1, and the
-# testbench and the constructors at -O0 (see testbench_opt.mk below).
+# testbench and the constructors at -O0 (see testbench_opt.mk below). Keep the design at
+# -O1, because -O2 and -Os took longer to compile and the tests ran no faster. The
+# testbench code takes at most about a tenth of a test's run time, so it stays at -O0.
 flags=(
   --binary --timing --assert
   --coverage-line --coverage-user
