@@ -27,7 +27,7 @@ COVER_POINTS ?= dv/coverage/cover_points.txt
 EXCLUSIONS   ?= dv/coverage/exclusions.txt
 COV_KNOWN    ?= dv/known_failing.list,dv/known_failing_verilator.list
 COV_MINIMUM  ?= 90
-# Wall-clock limit of one Verilator test; rx_replay_bad_icv needs about 9 CPU minutes there
+# Wall-clock limit of one Verilator test; rx_replay_bad_icv needs about 7 CPU minutes there
 COV_TIMEOUT  ?= 1800
 SIM_CONFIG   ?= dv/coverage/coverage.vlt
 SIM_BUILD_JOBS ?= $(JOBS)
