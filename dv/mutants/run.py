@@ -105,9 +105,17 @@ def prove_equivalent(row, top, workdir, args):
                         f"read_slang -I {root}/include {files} --top {top} {boxes} "
                         f"-Wno-error=index-oob --no-implicit-memories\n"
                         f"prep -top {top}\nflatten\nmemory_map\ndffunmap\nopt_clean -purge\n")
+    # Prove each bit group of a matched net in one partition, since every partition costs a
+    # second of start-up in the prover. The sat strategy is not used: its initial state
+    # constraints cannot be met by a partition that holds a flop, so it passed such partitions
+    # without a proof, faults in next-state logic among them. Induction over one step is
+    # tried first, and a partition that it leaves undecided is tried again over five.
+    strategies = ("[collect *]\njoin *\n\n"
+                  "[strategy induction]\nuse sby\nengine smtbmc yices\ndepth 1\n\n"
+                  "[strategy deeper]\nuse sby\nengine smtbmc yices\ndepth 5\n")
     config = os.path.join(proof, f"row{number}.eqy")
     with open(config, "w") as handle:
-        handle.write("\n".join(sections) + "\n[strategy sat]\nuse sat\ndepth 5\n")
+        handle.write("\n".join(sections) + "\n" + strategies)
     try:
         result = run_group(["eqy", "-f", "-j", str(args.eqy_jobs), config], proof, args.timeout)
     except FileNotFoundError:
@@ -116,7 +124,8 @@ def prove_equivalent(row, top, workdir, args):
         return "error", f"eqy wall-clock time-out after {args.timeout} s"
     with open(os.path.join(proof, "eqy.log"), "w") as handle:
         handle.write(result.stdout + result.stderr)
-    if result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout:
+    if (result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
+            and "DONE (PASS, rc=0)" in result.stdout):
         return "equivalent", f"eqy proved {top} equivalent"
     return "survived", (f"eqy did not prove {top} equivalent (exit {result.returncode}), "
                         f"see {os.path.join(proof, 'eqy.log')}")
