@@ -10,6 +10,8 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
+import time
 
 from rows import locate, read_table
 
@@ -55,21 +57,42 @@ def unit_sources(root, unit, top):
     return sources
 
 
-def run_group(command, cwd, timeout):
-    """Run a command in its own process group, and end the whole group at a time-out."""
-    process = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.PIPE,
-                               text=True, start_new_session=True)
-    try:
-        stdout, stderr = process.communicate(timeout=timeout)
-    except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
-        process.communicate()
-        raise
-    return subprocess.CompletedProcess(command, process.returncode, stdout, stderr)
+def run_group(command, cwd, timeout, log_path):
+    """Run a command in its own process group with its output in a log, and end the whole
+    group at a time-out; return the result and the CPU seconds of the command and all
+    that it waited for."""
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        expired = threading.Event()
+
+        def stop():
+            expired.set()
+            try:
+                os.killpg(process.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+
+        timer = threading.Timer(timeout, stop)
+        timer.start()
+        try:
+            _, status, usage = os.wait4(process.pid, 0)
+        finally:
+            timer.cancel()
+    seconds = usage.ru_utime + usage.ru_stime
+    if expired.is_set():
+        error = subprocess.TimeoutExpired(command, timeout)
+        error.cpu = seconds
+        raise error
+    with open(log_path, errors="replace") as log:
+        output = log.read()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    result = subprocess.CompletedProcess(command, process.returncode, output, "")
+    return result, seconds
 
 
 def prove_equivalent(row, top, workdir, args):
-    """Check the mutated module against the original with eqy; return (outcome, reason)."""
+    """Check the mutated module against the original with eqy; return (outcome, reason, CPU s)."""
     number, unit = row[0], row[1]
     proof = os.path.join(workdir, "eqy")
     os.makedirs(proof, exist_ok=True)
@@ -89,7 +112,7 @@ def prove_equivalent(row, top, workdir, args):
 
     # A black box above the fault would hide it, so the fault must lie in what the top reads
     if not any(modules.get(module) == row[2] for module in read):
-        return "error", f"{top} does not read {row[2]} directly"
+        return "error", f"{top} does not read {row[2]} directly", 0.0
     boxes = " ".join(f"--blackboxed-module {module}" for module, path in sorted(modules.items())
                      if module not in read and path != row[2])
     # Read a constant index past an array end as a warning, which the simulator accepts, so that a
@@ -116,24 +139,27 @@ def prove_equivalent(row, top, workdir, args):
     config = os.path.join(proof, f"row{number}.eqy")
     with open(config, "w") as handle:
         handle.write("\n".join(sections) + "\n" + strategies)
+    log_path = os.path.join(proof, "eqy.log")
     try:
-        result = run_group(["eqy", "-f", "-j", str(args.eqy_jobs), config], proof, args.timeout)
+        result, cpu = run_group(["eqy", "-f", "-j", str(args.eqy_jobs), config], proof, args.timeout,
+                                log_path)
     except FileNotFoundError:
-        return "error", "eqy is not installed"
-    except subprocess.TimeoutExpired:
-        return "error", f"eqy wall-clock time-out after {args.timeout} s"
-    with open(os.path.join(proof, "eqy.log"), "w") as handle:
-        handle.write(result.stdout + result.stderr)
+        return "error", "eqy is not installed", 0.0
+    except subprocess.TimeoutExpired as error:
+        return "error", f"eqy wall-clock time-out after {args.timeout} s", error.cpu
     if (result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
             and "DONE (PASS, rc=0)" in result.stdout):
-        return "equivalent", f"eqy proved {top} equivalent"
+        return "equivalent", f"eqy proved {top} equivalent ({cpu:.0f} CPU s)", cpu
     return "survived", (f"eqy did not prove {top} equivalent (exit {result.returncode}), "
-                        f"see {os.path.join(proof, 'eqy.log')}")
+                        f"see {log_path}"), cpu
 
 
 def run_row(row, args):
+    """Run one row; return it, its outcome and reason, and the CPU seconds of each part."""
     number, unit, path, line, old, new, test = row
+    cpu = {}
     workdir = os.path.abspath(os.path.join(args.build, number))
+    start = time.thread_time()
     if os.path.exists(workdir):
         shutil.rmtree(workdir)
     os.makedirs(workdir)
@@ -147,45 +173,47 @@ def run_row(row, args):
     target = os.path.join(workdir, path)
     with open(target) as handle:
         lines = handle.read().split("\n")
+    cpu["copy"] = time.thread_time() - start
     if old == new:
-        return row, "error", "new text is the same as the old text"
+        return row, "error", "new text is the same as the old text", cpu
     try:
         index = locate(lines, line, old)
     except LookupError as error:
-        return row, "error", f"line not found: {error}"
+        return row, "error", f"line not found: {error}", cpu
     lines[index] = new
     with open(target, "w") as handle:
         handle.write("\n".join(lines))
 
     # A row listed as equivalent is proved so instead of simulated
     if number in args.equivalent:
-        outcome, reason = prove_equivalent(row, args.equivalent[number][0], workdir, args)
-        return row, outcome, reason
+        outcome, reason, cpu["proof"] = prove_equivalent(row, args.equivalent[number][0], workdir,
+                                                         args)
+        return row, outcome, reason, cpu
 
     command = [sys.executable, "dv/run_tests.py", "--sim-cmd", args.sim_cmd, "--sim-name",
                "mutant", "--test", test, "--jobs", "1", "--timeout", str(args.timeout),
                "--build", "build/test"]
     try:
-        result = run_group(command, workdir, args.timeout + 60)
-    except subprocess.TimeoutExpired:
-        return row, "error", "wall-clock time-out of the test runner, which is no kill"
-    output = result.stdout + result.stderr
-    with open(os.path.join(workdir, "run.log"), "w") as handle:
-        handle.write(output)
+        result, cpu["test"] = run_group(command, workdir, args.timeout + 60,
+                                        os.path.join(workdir, "run.log"))
+    except subprocess.TimeoutExpired as error:
+        cpu["test"] = error.cpu
+        return row, "error", "wall-clock time-out of the test runner, which is no kill", cpu
+    output = result.stdout
 
     # Only a test that built and ended on its own counts as a kill
     failures = [text for text in output.splitlines() if text.startswith("FAIL ")]
     if "no test named" in output:
-        return row, "error", f"no test named {test}"
+        return row, "error", f"no test named {test}", cpu
     if any(": did not build" in text for text in failures):
-        return row, "error", "the mutated copy did not build"
+        return row, "error", "the mutated copy did not build", cpu
     if any(": time-out after" in text for text in failures):
-        return row, "error", "wall-clock time-out, which is no kill"
+        return row, "error", "wall-clock time-out, which is no kill", cpu
     if result.returncode == 0:
-        return row, "survived", "test passed"
+        return row, "survived", "test passed", cpu
     if not any(text.startswith(f"FAIL {test}") for text in failures):
-        return row, "error", f"test runner failed without a test result (exit {result.returncode})"
-    return row, "killed", "test failed"
+        return row, "error", f"test runner failed without a test result (exit {result.returncode})", cpu
+    return row, "killed", f"test failed ({cpu['test']:.0f} CPU s)", cpu
 
 
 def main():
@@ -228,17 +256,25 @@ def main():
     print(f"mutants: {len(rows)} rows for units {' '.join(sorted(enabled))}", flush=True)
 
     counts = {"killed": 0, "survived": 0, "equivalent": 0, "waived": 0, "error": 0}
+    spent = {"copy": [], "proof": [], "test": []}
+    # Start the proofs first, because they take the longest
+    ordered = ([row for row in rows if row[0] in args.equivalent]
+               + [row for row in rows if row[0] not in args.equivalent])
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for future in concurrent.futures.as_completed([pool.submit(run_row, row, args)
-                                                       for row in rows]):
-            row, outcome, reason = future.result()
+                                                       for row in ordered]):
+            row, outcome, reason, cpu = future.result()
             if outcome == "survived" and row[0] in waived:
                 outcome = "waived"
                 reason = f"{reason}; waived: {waived[row[0]][0]}"
             counts[outcome] += 1
+            for part, seconds in cpu.items():
+                spent[part].append(seconds)
             print(f"{outcome.upper()} row {row[0]} {row[2]}:{row[3]} test {row[6]}: {reason}",
                   flush=True)
 
+    print("mutants: CPU s in " + ", ".join(f"{part} {sum(values):.0f} ({len(values)} rows)"
+                                           for part, values in spent.items()), flush=True)
     print(f"mutants: {counts['killed']} killed, {counts['equivalent']} proved equivalent, "
           f"{counts['waived']} waived, {counts['survived']} survived, {counts['error']} not run",
           flush=True)
