@@ -40,6 +40,7 @@ Verification gaps
 -----------------
 
 - The gate proof at 10 Gb/s (``dv/formal/gate/gate_10g.sby``, k-induction at depth 16) holds the increment at one value through the run, so rate changes and slews at 10 Gb/s are not proved. With the increment free in every cycle it did not finish within 1,800 s. The 25 Gb/s job (``gate.sby``, depth 14) takes a free increment in every cycle, and at 10 Gb/s the bound assertions ``a_gate_opening`` and ``a_gate_release`` check every gated release of the slew and rate tests. The 10 Gb/s job took 13 minutes on a loaded machine, close to its limit of 30.
+- Until the mutant runner was changed to prove by induction, the equivalence check of the mutant rows used a strategy whose initial-state constraints cannot be met by a part of the design that holds a flip-flop, so it passed every such part without a proof, faults in next-state logic among them. The seven rows of ``dv/mutants/equivalent.tsv`` had been counted as proved equivalent on that check. They are now proved net by net with k-induction (one step, and five for a part that one step leaves undecided), and all seven pass. Six rows that the tests kill (10, 25, 26, 44, 45 and 49) were run through the new proof as a control, and each fails it, where the earlier check passed them.
 - One mutant row is waived (36 in ``ul_txsched_gcl_change``), with its reason in ``dv/mutants/waived.tsv``. Its fault only makes a change time known 69 cycles later, within the bound of 420 cycles that the specification gives, which no test from the model can observe. Rows 23 and 27 in ``ul_secy_rx_parse`` change the parse state only between frames, where the receive MAC never delivers a word, so they are caught by a bound assertion on the parse state and not by a difference at the ports.
 - The second draw of mutant rows (32 to 43) fell on the gate-list engine, the credit-based shaper and the counter bank. The third draw (rows 44 to 51, over the files in ``dv/mutants/third_draw.txt``) put three rows in ``ul_txsched_gate``, two in the counter path of ``ul_secy_tx`` and three in the time pins of ``ul_phc``. None fell on the counter path of ``ul_secy_rx``, which still has no mutant row of its own.
 - Two rows of the third draw survived the test named when they were drawn. Row 45 lies in the capture path of ``ul_phc``, which ``phc_pins`` never drives, so the row names ``phc_capture``. Row 49 showed that no scheduler test launched a frame on a Qbv class whose close lies 2^16 ns or more ahead, so ``txsched_gate_always_25g``, ``txsched_gate_always_10g`` and ``txsched_gate_always_engine`` were added and the row names the last of them.
