@@ -47,7 +47,7 @@ Verification gaps
 - The second draw of mutant rows (32 to 43) fell on the gate-list engine, the credit-based shaper and the counter bank. The third draw (rows 44 to 51, over the files in ``dv/mutants/third_draw.txt``) put three rows in ``ul_txsched_gate``, two in the counter path of ``ul_secy_tx`` and three in the time pins of ``ul_phc``. None fell on the counter path of ``ul_secy_rx``, which still has no mutant row of its own.
 - Two rows of the third draw survived the test named when they were drawn. Row 45 lies in the capture path of ``ul_phc``, which ``phc_pins`` never drives, so the row names ``phc_capture``. Row 49 showed that no scheduler test launched a frame on a Qbv class whose close lies 2^16 ns or more ahead, so ``txsched_gate_always_25g``, ``txsched_gate_always_10g`` and ``txsched_gate_always_engine`` were added and the row names the last of them.
 - The two-state runs did not catch a read one past the end of an array in the counter bank, so ``lib_cnt_bank_four_state`` runs that test again in four states from X. Every other test runs from a two-state random start only.
-- ``.ci/run`` took 50 minutes on an 8-core machine and 212 CPU minutes in all, with ``make coverage`` at 124 CPU minutes and the new gate proof at 10 Gb/s at 12 minutes. The testbench classes of the Verilator builds are compiled at -O0, which cut the CPU time of the ``tb_top`` build by about 40 %, but the new tests and the proof added more. A 2-core machine therefore needs about 110 minutes, above the budget of about 150 CPU minutes that would keep it well inside two hours. The longest test, ``rx_replay_bad_icv``, takes about 11 minutes on Verilator and was not split.
+- ``.ci/run`` misses its budget of 150 CPU minutes and of 100 minutes on two cores. Its last whole run under taskset on two cores took 114 minutes and 202 CPU minutes (step times in the README). Holding each simulator run to one CPU cut ``make test`` from 3,289 to 1,904 CPU s, batched register reads cut the two longest receive tests on Verilator by about a third, and the proofs run two at a time, but ``make coverage`` still takes 8,360 CPU s. The Verilator build runs about 2,500 cycles a second whatever the traffic, with about 80 % of its time in the design's evaluation and 8 % in the runtime's assertion control, and the ``tb_top`` build takes 1,250 CPU s. Raising the testbench to -O1 or the design to -O2 or -Os cost more than it saved, and no engine or added invariant made the gate proof at 10 Gb/s (740 to 890 s) faster.
 - No bound checker asserts the 16-bit Karatsuba split on its own. ``ul_gf128_mul_chk`` (``a_product``) checks the whole 128-bit product that the split builds.
 - Coverage exclusions are empty, so unreachable code (the ``rcon`` function of ``ul_aes_stage``, which runs only at elaboration, and the ``default`` arms of complete state cases) counts as uncovered.
 - The SFD timestamp carry into the seconds in ``ul_txmac_ts`` is reached by no test.
