@@ -1762,7 +1762,7 @@ The close is the end of the current entry plus the time that the gate stays open
 The opening is the start of the first entry of the run of executed entries in which the gate of the class is open. The engine follows the entries in the order it executes them, so a run continues across a cycle start and across a list change at T, also when the old list's last cycle was cut or extended. In three cases the engine reports a later opening than the list gives, which is safe because it only shortens the window:
 
 - The first list after a time in which no list ran opens its windows no earlier than its change time T.
-- After a re-derivation (see "Clock steps") every window opens no earlier than the cycle boundary at which the engine restarts. A cycle start that the engine takes while entries of the ending cycle are still unloaded breaks every run of open entries, so a window open across it opens at that cycle start. Such a cycle start lies less than 1 us after the lead time plus 256 ns of the re-derivation, and the later opening lasts until the window closes, also after ``settling`` has fallen.
+- After a re-derivation (see "Clock steps") every window opens no earlier than the cycle boundary at which the engine restarts, and no earlier than time zero. A cycle start that the engine takes while entries of the ending cycle are still unloaded breaks every run of open entries, so a window open across it opens at that cycle start. Such a cycle start lies less than 1 us after the lead time plus 256 ns of the re-derivation, and the later opening lasts until the window closes, also after ``settling`` has fallen.
 - While no list runs, a window opens as given in "Gates while no list runs".
 
 For every list that a commit accepts (see "Cycles and entries"), the flag, opening and close of cycle t are those of the entry in force at the lead time of cycle t - GCL_DELAY, exactly. The bound checker asserts that the engine takes every entry end and cycle start in the first cycle that the lead time reaches it unless one of the exceptions below applies. The exceptions to the fixed delay are the following:
@@ -1776,7 +1776,7 @@ The longest window given to the release logic is that of the operational list wh
 Clock steps
 ^^^^^^^^^^^
 
-A step or a set of the clock moves time ahead in one cycle, forward or backward. While a list runs or a change time is known, every gate reads closed from that cycle, and ``settling`` is set from the next cycle on. The engine first makes a pending change that the old lead time had reached or the new lead time has reached. It aborts any change search in progress, so the division unit is free, and finds the cycle boundary at or before the new lead time plus 256 ns from the operational list by restoring division (69 cycles). It waits for the lead time to reach that boundary if it lies ahead, restarts at entry 0 of that cycle, and catches up with the lead time one entry every two cycles. ``settling`` stays set until the engine has caught up, and then 5 cycles more while the close pipeline empties.
+A step or a set of the clock moves time ahead in one cycle, forward or backward. While a list runs or a change time is known, every gate reads closed from that cycle, and ``settling`` is set from the next cycle on. The engine first makes a pending change that the old lead time had reached or the new lead time has reached. It aborts any change search in progress, so the division unit is free, and finds the cycle boundary at or before the new lead time plus 256 ns, which can lie before time zero, from the operational list by restoring division (69 cycles). It waits for the lead time to reach that boundary if it lies ahead, restarts at entry 0 of that cycle, and catches up with the lead time one entry every two cycles. ``settling`` stays set until the engine has caught up, and then 5 cycles more while the close pipeline empties.
 
 While it catches up, the engine takes a cycle start as soon as the lead time reaches it, also when entries of the cycle are still unloaded, so it walks at most the rest of one cycle and the entries of the next that the lead time has passed. With 128 entries of 8 ns at +1000 ppm and a forward slew this takes up to 272 cycles, and ``settling`` falls at most 384 cycles after the step reaches time ahead, at every increment within +/-1000 ppm (the bound checker asserts it). This is 72 cycles to the end of the division, at most 32 cycles of waiting for the boundary at -1000 ppm, the catch-up and the flush. The engine stops catching up after CATCH_UP_CYCLES = 320 cycles in any case.
 

@@ -111,6 +111,7 @@ module ul_txsched_gcl
   logic        [                FLAT_NS_W-1:0]                next_end;
   logic                                                       next_final;
   logic        [                FLAT_NS_W-1:0]                current_extended;
+  logic                                                       change_in_reach;
   logic                                                       cut_early;
   logic                                                       cut_ready;
   logic        [                          2:0]                next_wait;
@@ -366,8 +367,8 @@ module ul_txsched_gcl
 
   // Cycle timer and list execute
 
-  assign wrap_due    = (running || final_cycle) && (lead >= cycle_end);
-  assign advance_due = running && !last && (lead >= entry_end);
+  assign wrap_due    = (running || final_cycle) && not_before(lead, cycle_end);
+  assign advance_due = running && !last && not_before(lead, entry_end);
 
   always_comb begin
     do_cut     = 1'b0;
@@ -385,7 +386,7 @@ module ul_txsched_gcl
 
   assign swap_at_wrap = do_wrap && final_cycle;
   assign swap         = swap_at_wrap || swap_now;
-  assign lagging      = (lead >= next_end);
+  assign lagging      = not_before(lead, next_end);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -411,7 +412,7 @@ module ul_txsched_gcl
           end
           // A wrap that leaves entries of the cycle unloaded breaks every run of open entries
           if (do_wrap) begin
-            run_joins   <= last || (entry_end >= cycle_end);
+            run_joins   <= last || not_before(entry_end, cycle_end);
             cycle_start <= cycle_end;
             cycle_end   <= next_end;
             nominal_end <= next_nominal_q;
@@ -424,8 +425,8 @@ module ul_txsched_gcl
             index      <= index + 1'b1;
             exec_state <= EXEC_LOAD;
           end else if (jump) begin
-            // Restart as if a cycle ended at the boundary found, which can lie ahead, with the
-            // gates closed and no advance until entry 0 of that cycle loads
+            // Restart as if a cycle ended at the boundary found, which can lie ahead or before
+            // time zero, with the gates closed and no advance until entry 0 of that cycle loads
             cycle_start <= search_floor;
             cycle_end   <= search_floor;
             nominal_end <= search_floor;
@@ -443,7 +444,7 @@ module ul_txsched_gcl
           // list change, because the previous entry's gates are still held here
           for (int c = 0; c < NUM_CLASSES; c++) begin
             if (loaded.gates[c] && !(cur_gates[c] && run_joins)) begin
-              cur_opening[c] <= (index == '0) ? cycle_start : entry_end;
+              cur_opening[c] <= from_zero((index == '0) ? cycle_start : entry_end);
             end
           end
           cur_gates  <= loaded.gates;
@@ -499,6 +500,8 @@ module ul_txsched_gcl
   assign disturb = do_cut || do_wrap || jump || swap || withdraw
                    || (!running && (exec_state == EXEC_ARM) && (cycle_end != change_time));
 
+  assign change_in_reach = not_before(current_extended, change_time);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       next_nominal     <= '0;
@@ -512,10 +515,10 @@ module ul_txsched_gcl
     end else begin
       next_nominal     <= cycle_end + FLAT_NS_W'(final_cycle ? pend_cycle : oper_cycle);
       current_extended <= cycle_end + FLAT_NS_W'(oper_ext);
-      cut_early        <= running && known && !final_cycle && (change_time <= current_extended);
+      cut_early        <= running && known && !final_cycle && change_in_reach;
       next_nominal_q   <= next_nominal;
       next_extended    <= next_nominal + FLAT_NS_W'(oper_ext);
-      if (known && !final_cycle && (change_time <= next_extended)) begin
+      if (known && !final_cycle && not_before(next_extended, change_time)) begin
         next_final <= 1'b1;
         next_end   <= change_time;
       end else begin

@@ -83,7 +83,7 @@ module ul_txsched_gcl_close
     end else if (sample) begin
       if (!running) begin
         s1_end <= admin_due;
-      end else if (last || (cycle_end < entry_end)) begin
+      end else if (last || !not_before(cycle_end, entry_end)) begin
         s1_end <= cycle_end;
       end else begin
         s1_end <= entry_end;
@@ -91,7 +91,7 @@ module ul_txsched_gcl_close
 
       // In the cycle that the change ends, the gate must stay open to the nominal end
       if (running && final_cycle) begin
-        s1_boundary <= (nominal_end < cycle_end) ? nominal_end : cycle_end;
+        s1_boundary <= not_before(nominal_end, cycle_end) ? cycle_end : nominal_end;
       end else begin
         s1_boundary <= change_time;
       end

@@ -82,4 +82,16 @@ package ul_txsched_gcl_pkg;
     return at + FLAT_NS_W'(open_time);
   endfunction
 
+  // Cycle and entry times of the engine can lie before time zero after a re-derivation, so they
+  // are held in two's complement and compared as signed. Flat times stay below 2^63.
+  function automatic logic not_before(input logic [FLAT_NS_W-1:0] at,
+                                      input logic [FLAT_NS_W-1:0] limit);
+    return $signed(at) >= $signed(limit);
+  endfunction
+
+  // Report an opening before time zero as time zero
+  function automatic logic [FLAT_NS_W-1:0] from_zero(input logic [FLAT_NS_W-1:0] at);
+    return at[FLAT_NS_W-1] ? '0 : at;
+  endfunction
+
 endpackage

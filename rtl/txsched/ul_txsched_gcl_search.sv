@@ -112,6 +112,7 @@ module ul_txsched_gcl_search
           state <= SEARCH_RESULT;
         end
 
+        // A floor before time zero wraps to its two's complement
         SEARCH_RESULT: begin
           floor_time <= at_value - FLAT_NS_W'(phase);
           ceil_time  <= at_value + FLAT_NS_W'(gap);

@@ -88,6 +88,7 @@ module tb_txsched_gcl;
   int                     rounds;
   bit                     exact_checks;
   bit                     window_checks;
+  longint                 start_ns;
 
   // Clock model
   longint                 ahead_ns;
@@ -703,7 +704,9 @@ module tb_txsched_gcl;
           checks_open++;
           instant_closes = 1'b0;
           from_ns = (longint'(open_ns[c]) > now_ns) ? longint'(open_ns[c]) : now_ns;
-          if (longint'(open_ns[c]) > dut_close(c)) begin
+          if (longint'(open_ns[c]) < 0) begin
+            report_error($sformatf("class %0d opens at %0d, before time zero", c, open_ns[c]));
+          end else if (longint'(open_ns[c]) > dut_close(c)) begin
             report_error($sformatf(
                          "class %0d opens at %0d, after its close %0d", c, open_ns[c], dut_close(c)
                          ));
@@ -806,6 +809,7 @@ module tb_txsched_gcl;
       calm_writes = !settling && (cycle_count - last_change_cycle > 8)
                     && (cycle_count - admin_write_cycle > 10) && (cycle_count > DELAY + 32);
       calm_now = calm_lists && calm_final && calm_before && calm_steps && calm_writes;
+
       if (exact_checks && calm_now) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
           expected_open = model_gate(c, then_ns);
@@ -1521,6 +1525,52 @@ module tb_txsched_gcl;
              SETTLE_MAX);
   endtask
 
+  // Backward steps to before the first cycle of a list that started shortly after time zero, so
+  // that the cycle boundary found lies before time zero
+  task automatic run_early_step();
+    longint first;
+    longint cycle;
+    longint target;
+    int len;
+    logic [7:0] gates[$];
+    longint intervals[$];
+    exact_after_settle = 1'b1;
+    $display("%s: list of 25,047 ns from 10,695 ns, then a step from 12,723 to 9,441 ns",
+             test_name);
+    wait_until_ns(2_695);
+    load_fixed(25_047, 10_695, 2, '{8'hDF, 8'h6D}, '{10_489, 14_558});
+    commit();
+    wait_until_ns(12_723 - LEAD);
+    step(-3_282);
+    wait_cycles(SETTLE_MAX + 10);
+    if (settling) report_error("still settling after the bound");
+    wait_cycles(2_000);
+    for (int round = 0; round < rounds; round++) begin
+      incr_units = incr_for_ppm($urandom_range(0, 2000) - 1000);
+      step(longint'($urandom_range(200, 3_000)) - ahead_ns);
+      wait_cycles(SETTLE_MAX + 10);
+      if (settling) report_error("still settling after the bound");
+      gates.delete();
+      intervals.delete();
+      len   = $urandom_range(1, 6);
+      cycle = longint'($urandom_range(12_000, 60_000));
+      for (int i = 0; i < len; i++) begin
+        gates.push_back(8'($urandom));
+        intervals.push_back(longint'($urandom_range(MIN_ENTRY, 2 * cycle / len)));
+      end
+      first = ahead_ns + longint'($urandom_range(6_000, 12_000));
+      load_fixed(cycle, first, len, gates, intervals);
+      commit();
+      wait_change(longint'($urandom_range(100, 8_000)));
+      target = longint'($urandom_range(100, int'(first - LEAD - 256 - 50)));
+      $display("%s: cycle %0d from %0d, step back to %0d", test_name, cycle, first, target);
+      step(target - ahead_ns);
+      wait_cycles(SETTLE_MAX + 10);
+      if (settling) report_error("still settling after the bound");
+      wait_cycles($urandom_range(200, 2_000));
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test_name=%s", test_name)) test_name = "txsched_gcl";
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "basic";
@@ -1545,7 +1595,10 @@ module tb_txsched_gcl;
     last_change_cycle = 0;
     step_request = 0;
     incr_units = longint'(INCR_NOMINAL);
-    ahead_ns = 1_700_000_000 * NS_PER_SEC + longint'($urandom_range(0, 999_999_999));
+    if (!$value$plusargs("start_ns=%d", start_ns)) begin
+      start_ns = 1_700_000_000 * NS_PER_SEC + longint'($urandom_range(0, 999_999_999));
+    end
+    ahead_ns   = start_ns;
     ahead_frac = 0;
     for (int i = 0; i < HISTORY; i++) hist_ns[i] = ahead_ns;
     for (int i = 0; i < GCL_ENTRIES; i++) begin
@@ -1615,6 +1668,7 @@ module tb_txsched_gcl;
       "window":       run_pending_window();
       "settle":       run_settle();
       "settle_short": run_settle_short();
+      "early_step":   run_early_step();
       default:        report_error($sformatf("unknown scenario %s", scenario));
     endcase
     wait_cycles(200);

@@ -51,6 +51,9 @@ module ul_txsched_gcl_chk
   int unsigned upset_age;
   logic [FLAT_NS_W-1:0] ahead_prev;
   logic [FLAT_NS_W-1:0] entry_begin;
+  logic [FLAT_NS_W-1:0] entry_finish;
+  logic entry_passed;
+  logic cycle_passed;
   logic short_entry;
   logic short_cycle;
   logic late_advance;
@@ -92,15 +95,16 @@ module ul_txsched_gcl_chk
     end
   end
 
-  assign short_entry = (((cycle_end < entry_end) ? cycle_end : entry_end) - entry_begin)
-                       < FLAT_NS_W'(GCL_MIN_ENTRY_NS);
+  assign entry_finish = not_before(cycle_end, entry_end) ? entry_end : cycle_end;
+  assign short_entry = (entry_finish - entry_begin) < FLAT_NS_W'(GCL_MIN_ENTRY_NS);
   assign short_cycle = (cycle_end - cycle_start) < FLAT_NS_W'(GCL_MIN_CYCLE_NS);
 
   // The engine takes an entry end or a cycle end in the first cycle that time ahead reaches it,
   // so its outputs are GCL_DELAY cycles behind, unless an entry or cycle is too short to follow
-  assign late_advance = arm && sync_idle && !stepped && advance_due && !wrap_due
-                        && (ahead_prev >= entry_end);
-  assign late_wrap = arm && sync_idle && !stepped && wrap_due && (ahead_prev >= cycle_end);
+  assign entry_passed = not_before(ahead_prev, entry_end);
+  assign cycle_passed = not_before(ahead_prev, cycle_end);
+  assign late_advance = arm && sync_idle && !stepped && advance_due && !wrap_due && entry_passed;
+  assign late_wrap = arm && sync_idle && !stepped && wrap_due && cycle_passed;
 
   // A commit refuses lists with shorter entries or cycles, so only the last cycle of a list that a
   // change cuts short can hold them
