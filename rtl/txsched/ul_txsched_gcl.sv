@@ -386,7 +386,10 @@ module ul_txsched_gcl
 
   assign swap_at_wrap = do_wrap && final_cycle;
   assign swap         = swap_at_wrap || swap_now;
-  assign lagging      = not_before(lead, next_end);
+
+  // A cycle that a change cuts short can end before the wrap into it. The change is then taken at
+  // the next wrap, up to five cycles late like any short cut, and needs no re-derivation.
+  assign lagging      = not_before(lead, next_end) && !next_final;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -36,6 +36,10 @@ module tb_txsched_gcl;
   localparam longint MIN_CYCLE = longint'(ul_txsched_gcl_pkg::GCL_MIN_CYCLE_NS);
   localparam int REFUSE_MAX = 273;
 
+  // Gate states may lag the lead time by the late cycle starts and late changes that the lead
+  // covers, so a gate that the model holds open this far around a report's lead time reads open
+  localparam longint HOLD_NS = LEAD;
+
   typedef struct {
     bit         admin;
     logic [7:0] admin_gates;
@@ -810,6 +814,27 @@ module tb_txsched_gcl;
                     && (cycle_count - admin_write_cycle > 10) && (cycle_count > DELAY + 32);
       calm_now = calm_lists && calm_final && calm_before && calm_steps && calm_writes;
 
+      // Check that a gate the model holds open on both sides of the report's lead time reads open
+      if (calm_steps && calm_writes) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          longint held_from;
+          longint held_to;
+          held_from = then_ns - HOLD_NS;
+          if (!gate_open[c] && model_gate(c, held_from)) begin
+            held_to = model_close(c, held_from);
+            if (held_to > then_ns + HOLD_NS) begin
+              report_error($sformatf(
+                           "class %0d reads closed at %0d, the model has it open from %0d to %0d",
+                           c,
+                           then_ns,
+                           held_from,
+                           held_to
+                           ));
+            end
+          end
+        end
+      end
+
       if (exact_checks && calm_now) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
           expected_open = model_gate(c, then_ns);
@@ -1571,6 +1596,34 @@ module tb_txsched_gcl;
     end
   endtask
 
+  // List changes a few nanoseconds after a cycle start of the old list, which leave a cut part
+  // shorter than the lead time moves in a cycle
+  task automatic run_short_cut();
+    longint cut;
+    longint change;
+    $display("%s: old list of 2,046 ns with every gate open", test_name);
+    load_fixed(2_046, ahead_ns + 6_000, 1, '{8'hFF}, '{2_046});
+    commit();
+    wait_until_ns(pending_time + 3_000);
+    for (int round = 0; round < rounds; round++) begin
+      case (round % 3)
+        0: incr_units = incr_for_ppm(0);
+        1: incr_units = incr_for_ppm(1000);
+        default: incr_units = incr_for_ppm(-1000);
+      endcase
+      cut = (round % 4 == 0) ? 1 : longint'($urandom_range(1, (round % 4 == 3) ? 30 : 3));
+      change = cycle_start_at(ahead_ns + 9_000) + 2_046 + cut;
+      $display("%s: change %0d ns after a cycle start, at %0d", test_name, cut, change);
+      load_fixed(1_754, change, 2, '{8'h21, 8'hDE}, '{770, 984});
+      commit();
+      if (pending_time != change) report_error("change time differs from the base time");
+      wait_until_ns(change + 3_000);
+      load_fixed(2_046, ahead_ns + 6_000, 1, '{8'hFF}, '{2_046});
+      commit();
+      wait_until_ns(pending_time + 3_000);
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test_name=%s", test_name)) test_name = "txsched_gcl";
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "basic";
@@ -1669,6 +1722,7 @@ module tb_txsched_gcl;
       "settle":       run_settle();
       "settle_short": run_settle_short();
       "early_step":   run_early_step();
+      "short_cut":    run_short_cut();
       default:        report_error($sformatf("unknown scenario %s", scenario));
     endcase
     wait_cycles(200);
