@@ -36,6 +36,10 @@ module tb_txsched_gcl;
   localparam longint MIN_CYCLE = longint'(ul_txsched_gcl_pkg::GCL_MIN_CYCLE_NS);
   localparam int REFUSE_MAX = 273;
 
+  // Gate states may lag the lead time by the late cycle starts and late changes that the lead
+  // covers, so a gate that the model holds open this far around a report's lead time reads open
+  localparam longint HOLD_NS = LEAD;
+
   typedef struct {
     bit         admin;
     logic [7:0] admin_gates;
@@ -88,6 +92,7 @@ module tb_txsched_gcl;
   int                     rounds;
   bit                     exact_checks;
   bit                     window_checks;
+  longint                 start_ns;
 
   // Clock model
   longint                 ahead_ns;
@@ -703,7 +708,9 @@ module tb_txsched_gcl;
           checks_open++;
           instant_closes = 1'b0;
           from_ns = (longint'(open_ns[c]) > now_ns) ? longint'(open_ns[c]) : now_ns;
-          if (longint'(open_ns[c]) > dut_close(c)) begin
+          if (longint'(open_ns[c]) < 0) begin
+            report_error($sformatf("class %0d opens at %0d, before time zero", c, open_ns[c]));
+          end else if (longint'(open_ns[c]) > dut_close(c)) begin
             report_error($sformatf(
                          "class %0d opens at %0d, after its close %0d", c, open_ns[c], dut_close(c)
                          ));
@@ -806,6 +813,28 @@ module tb_txsched_gcl;
       calm_writes = !settling && (cycle_count - last_change_cycle > 8)
                     && (cycle_count - admin_write_cycle > 10) && (cycle_count > DELAY + 32);
       calm_now = calm_lists && calm_final && calm_before && calm_steps && calm_writes;
+
+      // Check that a gate the model holds open on both sides of the report's lead time reads open
+      if (calm_steps && calm_writes) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          longint held_from;
+          longint held_to;
+          held_from = then_ns - HOLD_NS;
+          if (!gate_open[c] && model_gate(c, held_from)) begin
+            held_to = model_close(c, held_from);
+            if (held_to > then_ns + HOLD_NS) begin
+              report_error($sformatf(
+                           "class %0d reads closed at %0d, the model has it open from %0d to %0d",
+                           c,
+                           then_ns,
+                           held_from,
+                           held_to
+                           ));
+            end
+          end
+        end
+      end
+
       if (exact_checks && calm_now) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
           expected_open = model_gate(c, then_ns);
@@ -1521,6 +1550,80 @@ module tb_txsched_gcl;
              SETTLE_MAX);
   endtask
 
+  // Backward steps to before the first cycle of a list that started shortly after time zero, so
+  // that the cycle boundary found lies before time zero
+  task automatic run_early_step();
+    longint first;
+    longint cycle;
+    longint target;
+    int len;
+    logic [7:0] gates[$];
+    longint intervals[$];
+    exact_after_settle = 1'b1;
+    $display("%s: list of 25,047 ns from 10,695 ns, then a step from 12,723 to 9,441 ns",
+             test_name);
+    wait_until_ns(2_695);
+    load_fixed(25_047, 10_695, 2, '{8'hDF, 8'h6D}, '{10_489, 14_558});
+    commit();
+    wait_until_ns(12_723 - LEAD);
+    step(-3_282);
+    wait_cycles(SETTLE_MAX + 10);
+    if (settling) report_error("still settling after the bound");
+    wait_cycles(2_000);
+    for (int round = 0; round < rounds; round++) begin
+      incr_units = incr_for_ppm($urandom_range(0, 2000) - 1000);
+      step(longint'($urandom_range(200, 3_000)) - ahead_ns);
+      wait_cycles(SETTLE_MAX + 10);
+      if (settling) report_error("still settling after the bound");
+      gates.delete();
+      intervals.delete();
+      len   = $urandom_range(1, 6);
+      cycle = longint'($urandom_range(12_000, 60_000));
+      for (int i = 0; i < len; i++) begin
+        gates.push_back(8'($urandom));
+        intervals.push_back(longint'($urandom_range(MIN_ENTRY, 2 * cycle / len)));
+      end
+      first = ahead_ns + longint'($urandom_range(6_000, 12_000));
+      load_fixed(cycle, first, len, gates, intervals);
+      commit();
+      wait_change(longint'($urandom_range(100, 8_000)));
+      target = longint'($urandom_range(100, int'(first - LEAD - 256 - 50)));
+      $display("%s: cycle %0d from %0d, step back to %0d", test_name, cycle, first, target);
+      step(target - ahead_ns);
+      wait_cycles(SETTLE_MAX + 10);
+      if (settling) report_error("still settling after the bound");
+      wait_cycles($urandom_range(200, 2_000));
+    end
+  endtask
+
+  // List changes a few nanoseconds after a cycle start of the old list, which leave a cut part
+  // shorter than the lead time moves in a cycle
+  task automatic run_short_cut();
+    longint cut;
+    longint change;
+    $display("%s: old list of 2,046 ns with every gate open", test_name);
+    load_fixed(2_046, ahead_ns + 6_000, 1, '{8'hFF}, '{2_046});
+    commit();
+    wait_until_ns(pending_time + 3_000);
+    for (int round = 0; round < rounds; round++) begin
+      case (round % 3)
+        0: incr_units = incr_for_ppm(0);
+        1: incr_units = incr_for_ppm(1000);
+        default: incr_units = incr_for_ppm(-1000);
+      endcase
+      cut = (round % 4 == 0) ? 1 : longint'($urandom_range(1, (round % 4 == 3) ? 30 : 3));
+      change = cycle_start_at(ahead_ns + 9_000) + 2_046 + cut;
+      $display("%s: change %0d ns after a cycle start, at %0d", test_name, cut, change);
+      load_fixed(1_754, change, 2, '{8'h21, 8'hDE}, '{770, 984});
+      commit();
+      if (pending_time != change) report_error("change time differs from the base time");
+      wait_until_ns(change + 3_000);
+      load_fixed(2_046, ahead_ns + 6_000, 1, '{8'hFF}, '{2_046});
+      commit();
+      wait_until_ns(pending_time + 3_000);
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test_name=%s", test_name)) test_name = "txsched_gcl";
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "basic";
@@ -1545,7 +1648,10 @@ module tb_txsched_gcl;
     last_change_cycle = 0;
     step_request = 0;
     incr_units = longint'(INCR_NOMINAL);
-    ahead_ns = 1_700_000_000 * NS_PER_SEC + longint'($urandom_range(0, 999_999_999));
+    if (!$value$plusargs("start_ns=%d", start_ns)) begin
+      start_ns = 1_700_000_000 * NS_PER_SEC + longint'($urandom_range(0, 999_999_999));
+    end
+    ahead_ns   = start_ns;
     ahead_frac = 0;
     for (int i = 0; i < HISTORY; i++) hist_ns[i] = ahead_ns;
     for (int i = 0; i < GCL_ENTRIES; i++) begin
@@ -1615,6 +1721,8 @@ module tb_txsched_gcl;
       "window":       run_pending_window();
       "settle":       run_settle();
       "settle_short": run_settle_short();
+      "early_step":   run_early_step();
+      "short_cut":    run_short_cut();
       default:        report_error($sformatf("unknown scenario %s", scenario));
     endcase
     wait_cycles(200);
