@@ -17,6 +17,10 @@ import time
 BUILD_FAILED = 3
 FOUR_STATE = "+four_state"
 MODULE_RE = re.compile(r"^\s*module\s+(?:automatic\s+|static\s+)?([A-Za-z_]\w*)", re.M)
+# Lines of a log that report a failed check, an assertion or a run-time error
+ERROR_LINE = re.compile(r"\b(error|fatal)\b", re.IGNORECASE)
+# Verilator stops a run at its first error with this line
+STOP_LINE = r"Verilog \$stop"
 
 
 class Test:
@@ -52,23 +56,106 @@ def read_lists(paths):
     return tests, errors
 
 
+def read_reasons(path):
+    """Read a list of NAME REASON lines, such as the skip list."""
+    reasons = {}
+    with open(path) as handle:
+        for line in handle:
+            text = line.strip()
+            if not text or text.startswith("#"):
+                continue
+            name, _, reason = text.partition(" ")
+            reasons[name] = reason.strip() or "no reason given"
+    return reasons
+
+
+class KnownMiss:
+    def __init__(self, name, pattern, reason, origin):
+        self.name = name
+        self.pattern = pattern
+        self.reason = reason
+        self.origin = origin
+
+
 def read_known(paths):
-    """Read one known-failing list, or several separated by commas; each must exist."""
+    """Read one known-failing list, or several separated by commas; each must exist.
+
+    A line is NAME "PATTERN" REASON. PATTERN is a Python regular expression without a double
+    quote, searched for in the error lines of the test's log. Return the entries by name and
+    the lines that could not be parsed.
+    """
     known = {}
+    errors = []
     for path in paths.split(","):
         with open(path) as handle:
-            for line in handle:
+            for number, line in enumerate(handle, 1):
                 text = line.strip()
                 if not text or text.startswith("#"):
                     continue
-                name, _, reason = text.partition(" ")
-                known[name] = reason.strip() or "no reason given"
-    return known
+                origin = f"{path}:{number}"
+                name, _, rest = text.partition(" ")
+                rest = rest.strip()
+                end = rest.find('"', 1)
+                if not rest.startswith('"') or end < 0:
+                    errors.append(f'{origin}: expected NAME "PATTERN" REASON')
+                    continue
+                reason = rest[end + 1:].strip()
+                if not reason:
+                    errors.append(f"{origin}: no reason given")
+                    continue
+                try:
+                    pattern = re.compile(rest[1:end])
+                except re.error as error:
+                    errors.append(f"{origin}: bad pattern: {error}")
+                    continue
+                # A pattern that matches anything, or the closing line, would waive every failure
+                if pattern.search("") or pattern.search(f"TEST FAILED {name}"):
+                    errors.append(f"{origin}: the pattern matches an empty or a closing line")
+                    continue
+                known[name] = KnownMiss(name, pattern, reason, origin)
+    return known, errors
+
+
+def known_miss(entry, code, log_lines):
+    """Say why a failed run is not exactly the listed miss, or return an empty text.
+
+    Every error line of the log must match the entry's pattern or close the run, at least
+    one must match, the last must close the run, and the run must end with exit code 1.
+    """
+    if code != 1:
+        return "exit code " + ("none" if code is None else str(code))
+    closing = re.compile(rf"(TEST FAILED {re.escape(entry.name)}|{STOP_LINE})$")
+    matched = 0
+    last = ""
+    for line in log_lines:
+        text = " ".join(line.split())
+        if not ERROR_LINE.search(text):
+            continue
+        last = text
+        if entry.pattern.search(text):
+            matched += 1
+        elif not closing.search(text):
+            return f"other error: {text[:200]}"
+    if matched == 0:
+        return "no error line matches the pattern"
+    if not closing.search(last):
+        return f"the run did not close after its last error: {last[:200]}"
+    return ""
+
+
+def logged_miss(entry, code, log_path):
+    """Check a failed run's log against its known-failing entry, as known_miss does."""
+    try:
+        with open(log_path, errors="replace") as log:
+            lines = log.read().splitlines()
+    except OSError as error:
+        return f"no log: {error}"
+    return known_miss(entry, code, lines)
 
 
 def leave_out(tests, path):
     """Drop the tests named in a skip list, and name each one that no list holds."""
-    skip = read_known(path)
+    skip = read_reasons(path)
     listed = {test.name for test in tests}
     errors = [f"{path}: no test named {name}" for name in skip if name not in listed]
     return [test for test in tests if test.name not in skip], errors, len(skip)
@@ -286,20 +373,21 @@ def test_workdir(test, args):
 
 
 def run_one(test, args):
-    """Run one test; return it, whether it passed, the reason if not, its wall and CPU seconds and its log."""
+    """Run one test; return it, whether it passed, the reason if not, its wall and CPU seconds, its log
+    and the exit code of the simulator (None when it did not end on its own)."""
     workdir = test_workdir(test, args)
     os.makedirs(workdir, exist_ok=True)
     log_path = os.path.join(workdir, "log")
     start = time.time()
     try:
         if not os.path.exists(test.filelist):
-            return test, False, f"missing file list {test.filelist}", 0.0, 0.0, log_path
+            return test, False, f"missing file list {test.filelist}", 0.0, 0.0, log_path, None
         duts = " ".join(design_modules(test.filelist))
         # Name no design module for a four-state run, which then starts at X
         if FOUR_STATE in test.plusargs:
             duts = ""
     except OSError as error:
-        return test, False, f"cannot read file list: {error}", 0.0, 0.0, log_path
+        return test, False, f"cannot read file list: {error}", 0.0, 0.0, log_path, None
     command = shlex.split(args.sim_cmd) + [workdir, test.filelist, test.top, str(test.seed), duts] + test.plusargs \
         + [f"+test_name={test.name}"]
     env = dict(os.environ, SIM_BUILD_JOBS="1") if args.prebuild else None
@@ -307,20 +395,20 @@ def run_one(test, args):
         try:
             code, cpu = run_measured(command, log, env, args.timeout)
         except OSError as error:
-            return test, False, f"cannot start simulator: {error}", time.time() - start, 0.0, log_path
+            return test, False, f"cannot start simulator: {error}", time.time() - start, 0.0, log_path, None
     elapsed = time.time() - start
     if code is None:
-        return test, False, f"time-out after {args.timeout} s", elapsed, cpu, log_path
+        return test, False, f"time-out after {args.timeout} s", elapsed, cpu, log_path, None
     with open(log_path, errors="replace") as log:
         lines = [line.rstrip("\n") for line in log]
     passed_line = f"TEST PASSED {test.name}"
     if code == BUILD_FAILED:
-        return test, False, "did not build", elapsed, cpu, log_path
+        return test, False, "did not build", elapsed, cpu, log_path, code
     if code != 0:
-        return test, False, f"exit code {code}", elapsed, cpu, log_path
+        return test, False, f"exit code {code}", elapsed, cpu, log_path, code
     if passed_line not in (line.strip() for line in lines):
-        return test, False, f"no '{passed_line}' line", elapsed, cpu, log_path
-    return test, True, "", elapsed, cpu, log_path
+        return test, False, f"no '{passed_line}' line", elapsed, cpu, log_path, code
+    return test, True, "", elapsed, cpu, log_path, code
 
 
 def main():
@@ -352,7 +440,8 @@ def main():
 
     lists = sorted(glob.glob(args.lists))
     tests, errors = read_lists(lists)
-    known = read_known(args.known)
+    known, known_errors = read_known(args.known)
+    errors += known_errors
     print(f"regression: {len(tests)} tests in {len(lists)} lists, simulator {args.sim_name}", flush=True)
 
     names = {}
@@ -391,7 +480,7 @@ def main():
     broken = prebuild(tests, args) if args.prebuild else {}
     runnable = [test for test in tests if (test.filelist, test.top) not in broken]
     runnable = longest_first(runnable, read_durations(args.durations, args.durations_key))
-    outcomes = [(test, False, broken[(test.filelist, test.top)], 0.0, 0.0, "")
+    outcomes = [(test, False, broken[(test.filelist, test.top)], 0.0, 0.0, "", BUILD_FAILED)
                 for test in tests if (test.filelist, test.top) in broken]
 
     def finished():
@@ -402,22 +491,28 @@ def main():
                 yield future.result()
 
     total_cpu = 0.0
-    for test, ok, reason, elapsed, cpu, log_path in finished():
+    for test, ok, reason, elapsed, cpu, log_path, code in finished():
         workdir = test_workdir(test, args)
         total_cpu += cpu
         label = f"{test.name} seed={test.seed} ({elapsed:.1f} s, {cpu:.1f} CPU s)"
+        other = ""
+        if not ok and test.name in known:
+            other = logged_miss(known[test.name], code, log_path)
         if ok:
             passes += 1
             status = "pass"
             note = " (listed as known failing)" if test.name in known else ""
             print(f"PASS {label}{note}", flush=True)
-        elif test.name in known:
+        elif test.name in known and not other:
             known_failures += 1
             status = "known"
-            print(f"FAIL {label}: {reason}, known failing: {known[test.name]} [{log_path}]", flush=True)
+            print(f"FAIL {label}: {reason}, known failing: {known[test.name].reason} [{log_path}]",
+                  flush=True)
         else:
             failures += 1
             status = "fail"
+            if other:
+                reason = f"{reason}, not the miss listed at {known[test.name].origin}: {other}"
             print(f"FAIL {label}: {reason} [{log_path}]", flush=True)
         results.append((test.name, test.seed, status, f"{elapsed:.1f}", workdir, test.origin, reason, f"{cpu:.1f}"))
 

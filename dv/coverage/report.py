@@ -132,10 +132,14 @@ def read_cover_points(path, problems):
 
 
 def check_tests(args, problems):
-    """Every list line must have run, passed or be known failing, and left its data file."""
+    """Every list line must have run, passed or be known failing, and left its data file.
+
+    The runner decides whether a failure is the miss that its known-failing entry lists.
+    """
     tests, errors = read_lists(sorted(glob.glob(args.lists)))
     problems += [f"list: {error}" for error in errors]
-    known = read_known(args.known)
+    known, known_errors = read_known(args.known)
+    problems += [f"known-failing list: {error}" for error in known_errors]
     if args.skip:
         tests, skip_errors, skipped = leave_out(tests, args.skip)
         problems += skip_errors
@@ -164,8 +168,12 @@ def check_tests(args, problems):
         data = os.path.join(workdir, "coverage.dat")
         if status == "fail":
             problems.append(f"test {test.name} failed: {reason}")
+        elif status == "known" and test.name not in known:
+            problems.append(f"test {test.name} is reported as known failing but no list holds it")
         elif status == "known":
-            print(f"coverage: known failing test {test.name}: {known.get(test.name, reason)}")
+            print(f"coverage: known failing test {test.name}: {known[test.name].reason}")
+        elif status != "pass":
+            problems.append(f"test {test.name} has the unknown status '{status}'")
         if os.path.exists(data):
             data_files.append(data)
         elif status == "pass":
