@@ -216,7 +216,7 @@ Global registers
    * - 0x0034
      - IRQ_SYS_MASK
      - RW
-     - Same bits as IRQ_SYS_CAUSE.
+     - Same bits as IRQ_SYS_CAUSE. Bit 7 is reserved and reads 0 in this release.
 
 Clock registers
 ~~~~~~~~~~~~~~~
@@ -801,7 +801,7 @@ Keys are written into write-only storage. Key slot 4s + a is transmit SC s, AN a
    * - 0x2544, 0x2548
      - SA_PN_L, SA_PN_H
      - RO
-     - Next PN of the selected SA. A read of SA_PN_L takes a snapshot of the 64-bit value, and SA_PN_H returns its upper half. A receive SA that has accepted an XPN frame with PN 2^64 - 1 has a next PN of 2^64, which reads as 0.
+     - Next PN of the selected SA. A read of SA_PN_L takes a snapshot of the 64-bit value, and SA_PN_H returns its upper half. A receive SA that has accepted an XPN frame with PN 2^64 - 1 has a next PN of 2^64, which reads as 0. A slot that no install has loaded since the hard reset reads 1.
 
 An install writes the key, SSCI and salt into the slot, derives H = E(K, 0) and H squared, and marks the slot installed. For a transmit slot it also loads the SA's next PN with KEY_INIT_PN, and for a receive slot the SA's next PN. This is the only way the next PN of an SA is set: table commits never change it, so an SA that is taken out of use and put back keeps counting and never repeats a PN under one key. An install into a slot whose active SA entry has IN_USE set, into the key slot of a preemptable frame in progress (see "State of a suspended frame"), into a slot of 96 or above, or while BUSY is set, is refused with SLVERR, REFUSED and IRQ_SYS_CAUSE[3]. A write to KEY_WORD, KEY_SSCI, KEY_SALT or KEY_INIT_PN while BUSY is set is refused with SLVERR only. DONE clears when the next install starts. KEY_WORD, KEY_SSCI and KEY_SALT read as zero and are cleared when an install completes. KEY_INIT_PN keeps its value.
 
@@ -1048,7 +1048,7 @@ Transmit descriptor
    * - 0x20
      - 2 each
      - BUF0_LEN to BUF3_LEN
-     - Buffer lengths in bytes, at 0x20, 0x22, 0x24 and 0x26.
+     - Buffer lengths in bytes, at 0x20, 0x22, 0x24 and 0x26. The BUF_LEN fields of an inline descriptor are ignored.
    * - 0x28
      - 2
      - FRAME_LEN
@@ -1216,6 +1216,8 @@ A stream that starts after an idle period first has to fill the read path and th
      - 1,411
 
 The frames of the first data round trip leave while the reads of the second are in flight, and only after the second round trip does the page store hold the frames of a whole round trip of reads, which cover a stretch of the stream above its mean. The interval is 3.4 round trips at 1 us, and it is shorter at a shorter latency.
+
+The interval of 1,411 cycles holds for a stream of gathered frames at the latency of 200 ns to 1 us whose rings count as gathered when it starts. For every other stream of the table, allow 3,200 cycles (8.2 us) from the TAIL write. A stream of inline frames needs a step that the table lacks. Its rings count as gathered until they admit a frame, so its first descriptor reads hold at most 8 IDs, and its reads in flight reach the N of the table only over several round trips. A stream that starts on rings whose last frames were inline can find the read IDs taken by descriptor prefetches, and the gathered streams at a fixed latency of 1 us (N of 13.7 to 14.8) also lose start positions after 1,411 cycles. The 3,200 cycles cover the longest such loss that was measured, 3,169 cycles, and are not computed like the table.
 
 Page store
 ~~~~~~~~~~
@@ -1555,7 +1557,7 @@ An adjustment is a write of INCR_NS, ADJ_PPB, STEP_NS or SLEW_NS, or of PHC_CTRL
      - h + 4
      - h + 4 + A
 
-``ahead_changed`` pulses in the cycle in which time ahead first shows the adjustment, and ``now_changed`` in the cycle in which time now first shows it. For a rate change both pulse in the first cycle of the new increment, one cycle before the time includes it, and ``ahead_incr`` and ``now_incr`` change with them. ``ahead_stepped`` pulses with ``ahead_changed`` for a step or a set only. A new increment is used for the first time in the cycle of each copy's pulse, so a frame that is already released is timed and timestamped against one consistent clock. The write response of every adjustment is held until the adjustment has reached time now, and the register block accepts no other access meanwhile, so at most one adjustment is in flight.
+``ahead_changed`` pulses in the cycle in which time ahead first shows the adjustment, and ``now_changed`` in the cycle in which time now first shows it. For a rate change both pulse in the first cycle of the new increment, one cycle before the time includes it, and ``ahead_incr`` and ``now_incr`` change with them. ``ahead_stepped`` pulses with ``ahead_changed`` for a step or a set only. Time now reads the SET value in cycle h + 4 + A, so time ahead is loaded with it in cycle h + 4. A new increment is used for the first time in the cycle of each copy's pulse, so a frame that is already released is timed and timestamped against one consistent clock. The write response of every adjustment is held until the adjustment has reached time now, and the register block accepts no other access meanwhile, so at most one adjustment is in flight.
 
 A rate written through ADJ_PPB gives the increment nominal + round-half-up(nominal x ppb / 10^9) in 2^-32 ns. A slew of M = abs(SLEW_NS) nanoseconds runs for N = max(SLEW_CYCLES, M) cycles. In its k-th cycle (k = 1 to N) one nanosecond is added, or removed for a negative slew, when floor(k x M / N) is greater than floor((k - 1) x M / N). A slew therefore never moves the clock by more than one nanosecond in a cycle, and the clock stays monotonic. A new slew replaces one that is still running from its own cycle s (see below), so the replaced slew adds or removes nothing in cycle s. A step, a set or a rate change leaves a running slew as it is.
 
@@ -1620,7 +1622,7 @@ The time pins follow time now. Cycle c spans time now from now(c) up to, but not
    * - ``periodic_out[n]``
      - High from START + k x PERIOD for WIDTH nanoseconds (k = 0, 1, 2, ...) while PERn_EN is 1.
 
-The block takes a write to PHC_CTRL or CAP_STATUS in cycle w + 3, where w is the cycle in which the write completes its last address or data handshake. This is the same cycle in which an adjustment written in cycle w enters the clock. The enables act on the pins from cycle w + 4.
+The block takes a write to PHC_CTRL or CAP_STATUS in cycle w + 2, where w is the cycle in which the write completes its last address or data handshake. This is one cycle before an adjustment written in cycle w enters the clock. The enables act on the pins from cycle w + 3.
 
 Captures
 ^^^^^^^^
@@ -1629,7 +1631,7 @@ Each capture input passes through a two-flop synchronizer. The first flop sample
 
 An edge is captured only when CAPn_EN is 1 in cycle s + 1. The edge detector keeps running while CAPn_EN is 0, so an input that is already high when you set CAPn_EN is not captured. When CAPn_EVENT is 0, the capture loads CAPn_NS, CAPn_SEC_L and CAPn_SEC_H and sets CAPn_EVENT. When CAPn_EVENT is already 1, the held time is kept and CAPn_OVERRUN is set. Either way IRQ_SYS_CAUSE[4 + n] is set. The registers and CAP_STATUS show the capture from cycle s + 2, and the interrupt cause from cycle s + 3.
 
-To read a capture, you read CAPn_NS, CAPn_SEC_L and CAPn_SEC_H while CAPn_EVENT is 1 and then write 1 to CAPn_EVENT in CAP_STATUS. The three values always belong to one edge, because they do not change while CAPn_EVENT is 1. If a capture is decided (cycle s + 1) in cycle w + 3 of a write that clears CAPn_EVENT, the new capture is loaded and CAPn_EVENT stays 1, so no capture is lost without CAPn_OVERRUN. Writing 1 to CAPn_OVERRUN clears it, unless an overrun happens in the same cycle.
+To read a capture, you read CAPn_NS, CAPn_SEC_L and CAPn_SEC_H while CAPn_EVENT is 1 and then write 1 to CAPn_EVENT in CAP_STATUS. The three values always belong to one edge, because they do not change while CAPn_EVENT is 1. If a capture is decided (cycle s + 1) in cycle w + 2 of a write that clears CAPn_EVENT, the new capture is loaded and CAPn_EVENT stays 1, so no capture is lost without CAPn_OVERRUN. Writing 1 to CAPn_OVERRUN clears it, unless an overrun happens in the same cycle.
 
 Pulse per second
 ^^^^^^^^^^^^^^^^
@@ -1651,7 +1653,7 @@ A step or a set moves the output to the position that belongs to the new time, a
 
 A new step while the output is settling starts the settling again from the new step. The settling takes 512 ns of time now, which is 144 to 330 cycles.
 
-When you set PERn_EN with a write in cycle w, the output is low and settles in the same way, with R the nanoseconds of time ahead in cycle w + 3, plus 512. That time ahead equals time now of cycle w + 3 + A. Set START at least 1 us after time now when you enable the output. The settling then ends before START, the output is low until START, and its first rising edge is placed exactly at START. Clearing PERn_EN drives the output low from cycle w + 4. A step or set while an output is disabled has no effect on it.
+When you set PERn_EN with a write in cycle w, the output is low and settles in the same way, with R the nanoseconds of time ahead in cycle w + 2, plus 512. That time ahead equals time now of cycle w + 2 + A. Set START at least 1 us after time now when you enable the output. The settling then ends before START, the output is low until START, and its first rising edge is placed exactly at START. Clearing PERn_EN drives the output low from cycle w + 3. A step or set while an output is disabled has no effect on it.
 
 The periodic outputs assume time now below 2^33 seconds. The range checks on the registers keep START below that.
 
@@ -1842,6 +1844,21 @@ A frame is too long for its class when floor(S / 2^32) + M is greater than the c
 
 Each class queue shows one frame at a time. When the decision on a frame of a class is taken in cycle d and the buffer already holds the next frame of that class, the next frame is shown in cycle d + 4 and first judged in cycle d + 8.
 
+The launch barrier counts the heads with FLAGS.LAUNCH, an OK status and a usable SA of the classes with CTRL.LAUNCH set. Its minimum is pipelined, so when this set of heads changes, the decisions of five consecutive cycles release no frame without a launch time. A further change starts the five cycles again. Launch-time frames and error completions are not held. The first decision that is held depends on the change:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Change of the set
+     - First held decision
+   * - A launch-time head is shown in cycle x
+     - Cycle x + 4, the first that judges it
+   * - The decision of cycle d releases a launch-time head or completes it with an error
+     - Cycle d + 3
+   * - A CTRL write that completes in cycle w changes LAUNCH of a class whose head has FLAGS.LAUNCH
+     - Cycle w + 6
+
 The scheduler takes a decision in cycle d only when all of the following hold. Otherwise no class is released and no error completes in that cycle.
 
 - CTRL.TX_ENABLE is 1 and no TX soft reset is in progress (from the write that starts it until it has cleared).
@@ -1893,7 +1910,7 @@ A frame without a launch time of a class with CTRL.CBS set is released only whil
 Mode changes while frames are queued
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The LAUNCH, QBV and CBS bits of a class ring's CTRL register may change while frames of the class are queued. Let w be the cycle in which the CTRL write completes its last address or data handshake. The scheduler sees the new bits from cycle w + 2. Every decision taken in cycle w + 6 or later (command in cycle w + 7 or later) uses the new LAUNCH and QBV bits, and every earlier decision uses the old ones. The shaper applies a change of CBS to its allow signal from the same decision, cycle w + 6. Frames are never reordered by a change.
+The LAUNCH, QBV and CBS bits of a class ring's CTRL register may change while frames of the class are queued. Let w be the cycle in which the CTRL write completes its last address or data handshake. The scheduler sees the new bits from cycle w + 2. Every decision taken in cycle w + 6 or later (command in cycle w + 7 or later) uses the new LAUNCH and QBV bits, and every earlier decision uses the old ones. The shaper applies a change of CBS to its allow signal from the same decision, cycle w + 6. Frames are never reordered by a change. A change of LAUNCH while the head of the class has FLAGS.LAUNCH changes the heads that the launch barrier counts, so the decisions of cycles w + 6 to w + 10 release no frame without a launch time (see "Release rules").
 
 .. list-table::
    :header-rows: 1
@@ -1902,7 +1919,7 @@ The LAUNCH, QBV and CBS bits of a class ring's CTRL register may change while fr
    * - Change
      - Effect on queued frames
    * - LAUNCH cleared
-     - Frames with FLAGS.LAUNCH are sent as frames without a launch time, and leave the launch barrier.
+     - Frames with FLAGS.LAUNCH are sent as frames without a launch time, and leave the launch barrier. A waiting frame leaves at the earliest with the decision of cycle w + 11.
    * - LAUNCH set
      - Frames with FLAGS.LAUNCH wait for their positions. One whose position has passed completes as LATE.
    * - QBV set
