@@ -25,9 +25,16 @@ from scapy.contrib.macsec import MACsec, MACsecSA
 THROUGHPUT_SHORT = 400
 THROUGHPUT_RANDOM = 120
 
+# Groups of rx_min_gap, each of one SC: suite, SCI, confidentiality and offset (the testbench
+# uses the same order and count)
+MIN_GAP_GROUPS = ((0, True, True, 0), (1, True, True, 0), (0, False, True, 0),
+                  (2, False, True, 0), (3, True, True, 0), (1, False, True, 30),
+                  (2, True, True, 50), (0, False, False, 0))
+MIN_GAP_FRAMES = 600
+
 CASES = ("macsec_bidir", "throughput", "b2b_sc_an", "ghash_density", "rx_replay",
          "rx_xpn_window_edge", "rx_replay_bad_icv", "counters_same_sa", "rx_soft_reset_macsec",
-         "rx_sc0_es0")
+         "rx_sc0_es0", "rx_min_gap")
 
 # Rounds of rx_soft_reset_macsec: frames before the reset, the frame whose end it follows, and
 # frames after it (the testbench uses the same counts)
@@ -461,6 +468,23 @@ def case_rx_sc0_es0(rng):
                                higher.mac)
             out.frame(sa, frame, sa.next_pn)
             sa.next_pn += 1
+    return out
+
+
+def case_rx_min_gap(rng):
+    """Regenerate with: dv/py/gen_rx_stim.py --seed 1 rx_min_gap
+
+    Shortest MACsec frames of one SC per group, 60 bytes on the wire (64 with the FCS), to be sent
+    back to back at the minimum gap. The plain frame is what remains after the SecTAG and ICV.
+    """
+    out = Writer("rx_min_gap")
+    for sc, (suite, include_sci, confidentiality, offset) in enumerate(MIN_GAP_GROUPS):
+        sa = SecureAssociation(rng, sc, sc % 4, suite, include_sci=include_sci,
+                               confidentiality=confidentiality, offset=offset)
+        out.add_sa(sa)
+        plain_length = 60 - 16 - 8 - (8 if include_sci else 0)
+        for pn in range(1, MIN_GAP_FRAMES + 1):
+            out.frame(sa, make_frame(rng, plain_length, None, False, sa.mac), pn)
     return out
 
 

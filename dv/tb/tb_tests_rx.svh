@@ -1,9 +1,10 @@
-// Receive soft reset, ring resize, implicit SCI and long frame tests
+// Receive soft reset, ring resize, implicit SCI, long frame and minimum gap tests
 
   `TB_TEST(rx_soft_reset_macsec)
   `TB_TEST(rx_ring_resize)
   `TB_TEST(rx_sc0_es0)
   `TB_TEST(rx_max_frame_long)
+  `TB_TEST(rx_min_gap)
 
   // Rounds of rx_soft_reset_macsec, as dv/py/gen_rx_stim.py places them
   localparam int RXV_RESET_ROUNDS = 6;
@@ -15,6 +16,20 @@
   // register header's field mask allows
   localparam int RXV_CUT_BYTES = 2040;
   localparam int RXV_MAX_FRAME_LARGEST = 65535;
+
+  // Groups of rx_min_gap, one SC each, as dv/py/gen_rx_stim.py places them
+  localparam int RXV_MIN_GAP_GROUPS = 8;
+  localparam int RXV_MIN_GAP_FRAMES = 600;
+  localparam string RXV_MIN_GAP_NAMES[RXV_MIN_GAP_GROUPS] = '{
+      "GCM-AES-128 with SCI",
+      "GCM-AES-256 with SCI",
+      "GCM-AES-128 without SCI",
+      "GCM-AES-XPN-128 without SCI",
+      "GCM-AES-XPN-256 with SCI",
+      "GCM-AES-256 without SCI, offset 30",
+      "GCM-AES-XPN-128 with SCI, offset 50",
+      "GCM-AES-128 integrity only, without SCI"
+  };
 
   // Host memory that rx_ring_resize gives the block after its rings move
   localparam logic [39:0] RXV_CPL_MOVED = 40'h01_0038_0000;
@@ -788,5 +803,85 @@
       rxv_collect($sformatf("MAX_FRAME %0d", settings[s]));
       repeat (RX_COMMIT_CYCLES + COUNT_APPLY_CYCLES) @(posedge clk);
       rxv_compare_rx_counters($sformatf("MAX_FRAME %0d", settings[s]));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Shortest MACsec frames back to back at the minimum gap
+  // ---------------------------------------------------------------------
+  // +groups lists the stimulus groups to send, as digits, and +validate=strict picks Strict mode
+  task automatic test_rx_min_gap();
+    string groups;
+    string mode_name;
+    validate_e mode;
+    real line_rate;
+    mode = VALIDATE_CHECK;
+    if ($value$plusargs("validate=%s", mode_name) && mode_name == "strict") mode = VALIDATE_STRICT;
+    groups = "01";
+    void'($value$plusargs("groups=%s", groups));
+    set_memory_random(1);
+    tb_top.mem.latency_min = 20;
+    tb_top.mem.latency_max = 78;
+    tb_top.mem.stall_r = 0;
+    tb_top.mem.stall_w = 0;
+    start();
+    cnt_after_hard_reset();
+    load_stim("rx_min_gap");
+    if (stim_frames.size() != RXV_MIN_GAP_GROUPS * RXV_MIN_GAP_FRAMES) begin
+      fail($sformatf("stimulus has %0d frames, expected %0d", stim_frames.size(),
+                     RXV_MIN_GAP_GROUPS * RXV_MIN_GAP_FRAMES));
+      return;
+    end
+    rx_install_stim_keys();
+    tb_top.sw.rx_secy_config(mode, 1'b1, 0);
+    line_rate = rate_10g ? 10.0 : 25.0;
+
+    for (int i = 0; i < groups.len(); i++) begin
+      int group;
+      int first;
+      string where;
+      real offered;
+      logic [63:0] overruns_before;
+      logic [63:0] overruns;
+      logic [31:0] cause;
+      logic [31:0] drops;
+      bit ok;
+      group = groups[i] - "0";
+      if (group < 0 || group >= RXV_MIN_GAP_GROUPS) begin
+        fail($sformatf("no stimulus group %0d", group));
+        continue;
+      end
+      first = group * RXV_MIN_GAP_FRAMES;
+      where = $sformatf("group %0d (%s)", group, RXV_MIN_GAP_NAMES[group]);
+      $display("%s: %s: %0d frames of 64 bytes with FCS, validateFrames %s, %0.0f Gb/s", name,
+               where, RXV_MIN_GAP_FRAMES, mode.name(), line_rate);
+
+      // Send the whole group at the minimum gap, then collect it
+      cnt_read(COUNT_IN_PKTS_OVERRUN, overruns_before, ok);
+      rx_send_stim(first, RXV_MIN_GAP_FRAMES);
+      cnt_count_stim(first, RXV_MIN_GAP_FRAMES);
+      while (tb_top.pcs_rx.busy()) @(posedge clk);
+      offered = rx_rate(first, first + RXV_MIN_GAP_FRAMES - 1);
+      $display("%s: %s: offered at %.3f Gb/s", name, where, offered);
+      if (offered < 0.99 * line_rate) begin
+        fail($sformatf("%s: offered at %.3f Gb/s, below line rate", where, offered));
+      end
+      rxv_collect(where, 6000);
+      repeat (RX_COMMIT_CYCLES + COUNT_APPLY_CYCLES) @(posedge clk);
+
+      // No frame overrun, dropped or counted apart from the model
+      cnt_read(COUNT_IN_PKTS_OVERRUN, overruns, ok);
+      overruns -= overruns_before;
+      $display("%s: %s: InPktsOverrun counted %0d of %0d frames", name, where, overruns,
+               RXV_MIN_GAP_FRAMES);
+      if (overruns != 0) fail($sformatf("%s: InPktsOverrun counted %0d frames", where, overruns));
+      tb_top.sw.csr_read(REG_IRQ_RX_CAUSE, cause);
+      if (cause[3]) fail($sformatf("%s: IRQ_RX_CAUSE shows a receive overrun", where));
+      for (int r = 0; r < RX_RINGS; r++) begin
+        tb_top.sw.csr_read(REG_RXR_BASE + 16'(RXR_STRIDE * r) + RXR_DROPS, drops);
+        if (drops != 0) fail($sformatf("%s: ring %0d dropped %0d frames", where, r, drops));
+      end
+      rxv_compare_rx_counters(where);
+      cnt_check_rx_pn(group, group % 4, where);
     end
   endtask
