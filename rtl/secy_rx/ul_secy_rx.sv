@@ -109,13 +109,69 @@ module ul_secy_rx
     end
   end
 
-  // Elastic delay
+  // Words waiting for their SecTAG parse and for GHASH room
+  logic                            arrived_valid;
+  logic                            arrived_pop;
+  logic [              WORD_W-1:0] arrived_bits;
+  // Ready and level outputs are read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                            word_in_ready;
+  logic [$clog2(WORD_DEPTH+1)-1:0] arrived_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ul_secy_rx_ram_fifo #(
+      .WIDTH(WORD_W),
+      .DEPTH(WORD_DEPTH)
+  ) u_arrived (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (word_push),
+      .in_ready (word_in_ready),
+      .in_data  (word_in),
+      .out_valid(arrived_valid),
+      .out_ready(arrived_pop),
+      .out_data (arrived_bits),
+      .level    (arrived_level)
+  );
+
+  // GHASH blocks from the ciphertext, ahead of the keystream. An engine start waits for the
+  // first GHASH block of the frame two back, which would otherwise wait for the keystream of
+  // the frame three back and hold short frames at the minimum gap below line rate.
+  logic      gh_push;
+  gh_block_t gh_block_in;
+  logic      gh_room;
+  logic      delay_push;
+  word_t     delay_in;
+
+  ul_secy_rx_ghfeed u_ghfeed (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (clear),
+      .word_valid   (arrived_valid),
+      .word         (word_t'(arrived_bits)),
+      .word_pop     (arrived_pop),
+      .out_valid    (delay_push),
+      .out_word     (delay_in),
+      .parsed       (entry_parsed),
+      .done         (entry_done),
+      .parse_info   (entry_parse),
+      .tail_info    (entry_tail),
+      .arrive_active(arrive_active),
+      .arrive_seq   (arrive_seq),
+      .arrive_words (arrive_words),
+      .gh_push      (gh_push),
+      .gh_block     (gh_block_in),
+      .gh_room      (gh_room)
+  );
+
+  // Elastic delay in front of the keystream
   logic                            word_valid;
   logic                            word_pop;
   logic [              WORD_W-1:0] word_bits;
   // Ready and level outputs are read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                            word_in_ready;
+  logic                            delay_in_ready;
   logic [$clog2(WORD_DEPTH+1)-1:0] word_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -126,9 +182,9 @@ module ul_secy_rx
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (clear),
-      .in_valid (word_push),
-      .in_ready (word_in_ready),
-      .in_data  (word_in),
+      .in_valid (delay_push),
+      .in_ready (delay_in_ready),
+      .in_data  (delay_in),
       .out_valid(word_valid),
       .out_ready(word_pop),
       .out_data (word_bits),
@@ -170,15 +226,12 @@ module ul_secy_rx
   );
 
   // Decrypt and write the buffer
-  logic                       gh_push;
-  gh_block_t                  gh_block_in;
-  logic                       gh_room;
-  logic                       line_write;
-  logic      [    LINE_W-1:0] line_data;
-  logic      [RXBUF_LINE_W:0] write_ptr;
-  logic                       result_valid;
-  logic      [     SEQ_W-1:0] result_seq;
-  result_t                    result;
+  logic                     line_write;
+  logic    [    LINE_W-1:0] line_data;
+  logic    [RXBUF_LINE_W:0] write_ptr;
+  logic                     result_valid;
+  logic    [     SEQ_W-1:0] result_seq;
+  result_t                  result;
 
   ul_secy_rx_dec u_dec (
       .clk           (clk),
@@ -197,9 +250,6 @@ module ul_secy_rx
       .ks_block_valid(ks_block_valid),
       .ks_block      (ks_block),
       .ks_block_pop  (ks_block_pop),
-      .gh_push       (gh_push),
-      .gh_block      (gh_block_in),
-      .gh_room       (gh_room),
       .write_line    (write_ptr[RXBUF_LINE_W-1:0]),
       .line_write    (line_write),
       .line_data     (line_data),

@@ -6,6 +6,8 @@ bind ul_secy_rx ul_secy_rx_chk u_secy_rx_chk (
     .clear        (clear),
     .word_push    (word_push),
     .word_in_ready(word_in_ready),
+    .delay_push   (delay_push),
+    .delay_ready  (delay_in_ready),
     .gh_push      (gh_push),
     .gh_in_ready  (gh_in_ready),
     .tag_push     (tag_push),

@@ -8,6 +8,8 @@ module ul_secy_rx_chk
     input logic                clear,
     input logic                word_push,
     input logic                word_in_ready,
+    input logic                delay_push,
+    input logic                delay_ready,
     input logic                gh_push,
     input logic                gh_in_ready,
     input logic                tag_push,
@@ -33,6 +35,7 @@ module ul_secy_rx_chk
 
   // Internal FIFOs never overflow
   assert property (@(posedge clk) disable iff (!rst_n) word_push |-> word_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) delay_push |-> delay_ready);
   assert property (@(posedge clk) disable iff (!rst_n) gh_push |-> gh_in_ready);
   assert property (@(posedge clk) disable iff (!rst_n) tag_push |-> tag_in_ready);
   assert property (@(posedge clk) disable iff (!rst_n) rec_push |-> rec_in_ready);
