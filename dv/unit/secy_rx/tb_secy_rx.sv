@@ -573,15 +573,25 @@ module tb_secy_rx;
 
   // DMA model: take records, read delivered frames, free lines
 
-  task automatic read_line(logic [RXBUF_LINE_W-1:0] line, output logic [LINE_W-1:0] data);
+  // A clear drops the read, and the DMA drops the record with it
+  task automatic read_line(logic [RXBUF_LINE_W-1:0] line, output logic [LINE_W-1:0] data,
+                           output bit dropped);
     @(negedge clk);
     rx_buffer.rec_ready = 1'b0;
-    rx_buffer.rd_valid  = 1'b1;
-    rx_buffer.rd_line   = line;
-    do @(posedge clk); while (!rx_buffer.rd_ready);
+    rx_buffer.rd_valid = 1'b1;
+    rx_buffer.rd_line = line;
+    dropped = 1'b0;
+    do begin
+      @(posedge clk);
+      dropped = dropped || cfg.rx_clear;
+    end while (!rx_buffer.rd_ready && !dropped);
     @(negedge clk);
     rx_buffer.rd_valid = 1'b0;
-    do @(posedge clk); while (!rx_buffer.rd_data_valid);
+    while (!dropped) begin
+      @(posedge clk);
+      dropped = cfg.rx_clear;
+      if (rx_buffer.rd_data_valid) break;
+    end
     data = rx_buffer.rd_data;
   endtask
 
@@ -590,6 +600,7 @@ module tb_secy_rx;
     expect_t e;
     logic [LINE_W-1:0] line_data;
     int lines;
+    bit dropped;
     rx_buffer.rd_valid = 1'b0;
     rx_buffer.rec_ready = 1'b0;
     rx_buffer.free_valid = 1'b0;
@@ -620,15 +631,20 @@ module tb_secy_rx;
                  rec.discard, e.verdict, e.discard);
           errors++;
         end
-        lines = 0;
+        lines   = 0;
+        dropped = 1'b0;
         if (!rec.discard && !e.discard) begin
           if (int'(rec.length) != e.length) begin
             $error("record %0d: length %0d, expected %0d", records, rec.length, e.length);
             errors++;
           end
           lines = (int'(rec.length) + LINE_BYTES - 1) / LINE_BYTES;
-          for (int l = 0; l < lines; l++) begin
-            read_line(RXBUF_LINE_W'(rec.start_line + l), line_data);
+          for (int l = 0; l < lines && !dropped; l++) begin
+            read_line(RXBUF_LINE_W'(rec.start_line + l), line_data, dropped);
+            if (dropped) begin
+              $display("[%0t] record %0d: read dropped by a clear", $time, records);
+              break;
+            end
             for (int b = 0; b < LINE_BYTES; b++) begin
               if (l * LINE_BYTES + b < e.length &&
                   line_data[8*b+:8] != e.data[l*LINE_BYTES+b]) begin
@@ -639,6 +655,9 @@ module tb_secy_rx;
               end
             end
           end
+        end
+        if (dropped) begin
+          continue;
         end
         // Free everything before this frame, and the frame itself once read
         if (lines == 0) begin
