@@ -123,15 +123,21 @@ module ul_secy_rx_crypto
   logic                take;
   logic                data_taken;
   logic                returned;
+  logic                loaded_newest;
+
+  // The newest context is ready KS_START_LEAD cycles after ks.start, which rises while start_age
+  // reads 0, and the engine reads it in the cycle after it takes a request. A request may
+  // therefore go once start_age reads KS_START_LEAD - 1.
+  assign loaded_newest = start_age >= LEAD_W'(KS_START_LEAD - 1);
 
   assign room = in_flight < (KS_LEVEL_W + 1)'(KS_DEPTH);
   assign want_data = request_pending && current.crypto && need_block && room &&
-                     (started_ahead != 2'd0) && (start_age > LEAD_W'(KS_START_LEAD) || started_ahead == 2'd2);
+                     (started_ahead != 2'd0) && (loaded_newest || started_ahead == 2'd2);
   // E(J0) of the frame two back must be used before this J0 replaces it. Its tag is formed
   // GH_TAG_LATENCY cycles after its last block, well before this J0 leaves the AES pipeline.
   assign want_j0 = request_pending && current.crypto && frame_known && !need_block &&
                    (started_ahead != 2'd0) &&
-                   (start_age > LEAD_W'(KS_START_LEAD) || started_ahead == 2'd2) &&
+                   (loaded_newest || started_ahead == 2'd2) &&
                    (current.crypto_index - lasts_taken < CRYPTO_COUNT_W'(2));
 
   always_comb begin
