@@ -116,7 +116,7 @@ Every output is driven from a flop unless the table says otherwise. Inputs are s
      - 1
      - AXI4 handshakes for AW, W, B, AR and R.
 
-No burst crosses a 4 KB boundary. Reads may return out of order across IDs and interleaved across IDs. The block keeps ``m_axi_rready`` high except while in hard reset, and ``m_axi_bready`` high except while in hard reset.
+No burst crosses a 4 KB boundary. Reads may return out of order across IDs and interleaved across IDs. The block holds ``m_axi_rready`` and ``m_axi_bready`` low from the first clock edge that samples ``rst_n`` low up to the first edge that samples it high, so both are also low in the first cycle after the hard reset. At all other times both are high.
 
 .. list-table:: AXI4-Lite subordinate (prefix ``s_axil_``)
    :header-rows: 1
@@ -2037,7 +2037,7 @@ A TX soft reset first stops new releases and new AXI requests of the transmit DM
 
 An RX soft reset stops the receive DMA, waits until its outstanding AXI transactions have completed, and then clears the receive direction in one cycle. If w is the cycle in which the CTRL write completes its last address or data handshake, the clear comes in cycle w + 5 when the receive DMA has no AXI transaction outstanding or being issued, and later otherwise. RX_SOFT_RESET and RX_IN_RESET read 1 from cycle w + 2 up to and including the clear cycle. The receive MAC and SecY go on taking frames until the clear. After it the receive direction is as after a hard reset, except for what the table keeps. Every frame without a written completion record is dropped with no record. This includes the frame being received and a frame whose commit falls in the clear cycle, which is not counted and moves no next PN. Frames committed before the clear stay counted, and the next PN they set stays. The AES-GCM engine takes no receive request in the clear cycle and drops every receive context load, keystream block and tag still in its pipelines, so no later frame uses them. The last of these blocks would have returned 15 cycles after the clear. Transmit work and the derivation of H for a newly written key go on. A frame can start in the cycle after the clear.
 
-No port accepts a transfer while the logic behind it is in reset. The AXI4-Lite ready signals are low during the hard reset. The transmit pins send idles, receive input is ignored, and the DMA of a direction in soft reset issues nothing new.
+No port accepts a transfer while the logic behind it is in reset. The AXI4-Lite ready signals, ``m_axi_rready`` and ``m_axi_bready`` are low during the hard reset. The transmit pins send idles, receive input is ignored, and the DMA of a direction in soft reset issues nothing new.
 
 Requests that meet
 ------------------

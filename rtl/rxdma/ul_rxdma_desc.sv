@@ -59,6 +59,7 @@ module ul_rxdma_desc
   logic                               grant_valid;
   logic        [       RX_RING_W-1:0] grant;
   logic                               ar_free;
+  logic                               r_take;
   logic                               issue;
   logic        [       RX_RING_W-1:0] r_ring;
   logic                               r_ok;
@@ -70,11 +71,20 @@ module ul_rxdma_desc
 
   // Software may reuse an entry once its data has arrived
   assign buf_head = fetch_index;
-  assign r_ready  = 1'b1;
   assign ar_free  = !ar_valid || ar_ready;
+  assign r_take   = r_valid && r_ready;
   assign r_ring   = r_id[RX_RING_W-1:0];
   assign r_ok     = !r_resp[1];
   assign r_desc   = rx_bufdesc_t'(r_data);
+
+  // Hold the R ready low through the hard reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r_ready <= 1'b0;
+    end else begin
+      r_ready <= 1'b1;
+    end
+  end
 
   // Size each ring's next read
   for (genvar ring = 0; ring < RX_RINGS; ring++) begin : g_size
@@ -151,7 +161,7 @@ module ul_rxdma_desc
     logic [RING_IDX_W-1:0] next_fetch;
 
     assign take_read = issue && (grant == RX_RING_W'(ring));
-    assign beat_here = r_valid && (r_ring == RX_RING_W'(ring));
+    assign beat_here = r_take && (r_ring == RX_RING_W'(ring));
     assign next_head = head[ring] + RING_IDX_W'(fetch_count[ring]);
     assign next_fetch = (fetch_index[ring] + 1'b1 == buf_size[ring]) ? '0 : fetch_index[ring] + 1'b1;
 
@@ -219,7 +229,7 @@ module ul_rxdma_desc
     if (!rst_n) begin
       bus_error <= 1'b0;
     end else begin
-      bus_error <= r_valid && !r_ok;
+      bus_error <= r_take && !r_ok;
     end
   end
 

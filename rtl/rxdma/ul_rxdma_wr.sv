@@ -113,8 +113,18 @@ module ul_rxdma_wr
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                out_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                                b_take;
 
-  assign b_ready = 1'b1;
+  // Hold the B ready low through the hard reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      b_ready <= 1'b0;
+    end else begin
+      b_ready <= 1'b1;
+    end
+  end
+
+  assign b_take = b_valid && b_ready;
 
   // Lowest free ID
   always_comb begin
@@ -214,7 +224,7 @@ module ul_rxdma_wr
     if (!rst_n || clear) begin
       busy <= '0;
     end else begin
-      if (b_valid) begin
+      if (b_take) begin
         busy[b_id[WR_ID_W-1:0]] <= 1'b0;
       end
       if (issue) begin
@@ -239,7 +249,7 @@ module ul_rxdma_wr
     assign order_push[r] = issue && (pick_ring == RX_RING_W'(r));
     assign order_room[r] = (ORDER_PTR_W + 1)'(order_wr[r] - order_rd[r]) != (ORDER_PTR_W + 1)'(ORDER_DEPTH);
     assign order_pop[r] = (order_wr[r] != order_rd[r]) && order_done[r][head];
-    assign answered = b_valid && (id_ring[b_id[WR_ID_W-1:0]] == RX_RING_W'(r));
+    assign answered = b_take && (id_ring[b_id[WR_ID_W-1:0]] == RX_RING_W'(r));
 
     always_ff @(posedge clk) begin
       if (!rst_n || clear) begin
@@ -365,7 +375,7 @@ module ul_rxdma_wr
     if (!rst_n) begin
       bus_error <= 1'b0;
     end else begin
-      bus_error <= b_valid && b_resp[1];
+      bus_error <= b_take && b_resp[1];
     end
   end
 

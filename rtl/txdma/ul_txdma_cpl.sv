@@ -262,7 +262,15 @@ module ul_txdma_cpl
   assign w_strb = '1;
   assign w_last = (w_beat == w_beats_last);
   assign fifo_pop = w_active && w_ready && w_beat[0];
-  assign b_ready = 1'b1;
+
+  // Hold the B ready low through the hard reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      b_ready <= 1'b0;
+    end else begin
+      b_ready <= 1'b1;
+    end
+  end
 
   // Retire bursts in issue order. Look at the queue head only while a burst is
   // out, because the queue slots have no reset and an empty head is unknown.
@@ -286,7 +294,7 @@ module ul_txdma_cpl
         wid_done[free_wid] <= 1'b0;
         retire_wr <= retire_wr + 1'b1;
       end
-      if (b_valid) begin
+      if (b_valid && b_ready) begin
         wid_done[b_id[WRITE_ID_W-1:0]] <= 1'b1;
         bus_error <= (b_resp != AXI_RESP_OKAY) && (b_resp != AXI_RESP_EXOKAY);
       end

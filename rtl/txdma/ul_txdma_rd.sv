@@ -208,14 +208,22 @@ module ul_txdma_rd
   assign ar_id = DMA_ID_W'(ar_id_q);
   assign ar_addr = ar_addr_q;
   assign ar_len = ar_len_q;
-  assign r_ready = 1'b1;
+
+  // Hold the R ready low through the hard reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r_ready <= 1'b0;
+    end else begin
+      r_ready <= 1'b1;
+    end
+  end
 
   // Register the R beat
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       r1_valid <= 1'b0;
     end else begin
-      r1_valid <= r_valid;
+      r1_valid <= r_valid && r_ready;
     end
   end
 

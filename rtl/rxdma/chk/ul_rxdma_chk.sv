@@ -195,8 +195,12 @@ module ul_rxdma_chk
   else $error("rxdma: frame buffer read changed while waiting");
 
   a_responses_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) b_ready && r_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> b_ready && r_ready)
   else $error("rxdma: B or R not ready");
+
+  a_ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !b_ready && !r_ready)
+  else $error("rxdma: B or R ready during the hard reset");
 
   // Burst rules
   a_aw_shape :

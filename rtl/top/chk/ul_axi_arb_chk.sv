@@ -93,6 +93,11 @@ module ul_axi_arb_chk
   ))
   else $error("ul_axi_arb: R changed while waiting");
 
+  // Response readies low from the first edge of the hard reset
+  a_readies_low_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !m_axi_rready && !m_axi_bready)
+  else $error("ul_axi_arb: R or B ready during the hard reset");
+
   // Both DMAs hold their requests too
   a_tx_aw_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -189,11 +189,16 @@ module ul_txdma_chk
       {fr_class, fr}
   ));
 
-  // Responses are always taken
+  // Responses are taken from the second cycle after reset
   r_always_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) r_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> r_ready);
   b_always_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) b_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> b_ready);
+
+  // Readies low from the first edge of the hard reset
+  a_ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !r_ready && !b_ready)
+  else $error("txdma: R or B ready during the hard reset");
 
   // Bursts stay inside 4 KB and 16 beats
   ar_in_page :
