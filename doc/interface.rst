@@ -2033,7 +2033,7 @@ A soft reset clears one direction and leaves everything else running.
      - The receive frame buffer and records, the buffers and descriptors that the receive DMA holds, write combining, the receive ring heads and tails, and DROPS.
      - Registers other than those, SA tables, keys, PN state, the replay state, the clock and the transmit direction.
 
-A TX soft reset first stops new releases and new AXI requests of the transmit DMA. It then waits until every outstanding transmit AXI transaction has completed and the frame on the wire has ended with its /T/, and only then clears. STATUS shows each soft reset until it has finished, and the CTRL bit clears itself at the same time.
+A TX soft reset first stops new releases and new AXI requests of the transmit DMA. It then waits until every outstanding transmit AXI transaction has completed and the frame on the wire has ended with its /T/, and only then clears. Records that wait for room in the completion ring do not hold the reset back, and the clear drops them. STATUS shows each soft reset until it has finished, and the CTRL bit clears itself at the same time.
 
 An RX soft reset stops the receive DMA, waits until its outstanding AXI transactions have completed, and then clears the receive direction in one cycle. If w is the cycle in which the CTRL write completes its last address or data handshake, the clear comes in cycle w + 5 when the receive DMA has no AXI transaction outstanding or being issued, and later otherwise. RX_SOFT_RESET and RX_IN_RESET read 1 from cycle w + 2 up to and including the clear cycle. The receive MAC and SecY go on taking frames until the clear. After it the receive direction is as after a hard reset, except for what the table keeps. Every frame without a written completion record is dropped with no record. This includes the frame being received and a frame whose commit falls in the clear cycle, which is not counted and moves no next PN. Frames committed before the clear stay counted, and the next PN they set stays. The AES-GCM engine takes no receive request in the clear cycle and drops every receive context load, keystream block and tag still in its pipelines, so no later frame uses them. The last of these blocks would have returned 15 cycles after the clear. Transmit work and the derivation of H for a newly written key go on. A frame can start in the cycle after the clear.
 

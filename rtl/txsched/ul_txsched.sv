@@ -192,11 +192,7 @@ module ul_txsched
   logic        [CPL_INDEX_W-1:0] cmd_cpl_index;
   logic                          pn_wait;
   logic        [CPL_INDEX_W-1:0] pn_index;
-  logic                          cpl_empty;
-  // Read by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                          ts_waiting;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   if (SCHED_DEPTH != PIPE_DEPTH) begin : g_depth_mismatch
     $error("ul_txsched: SCHED_DEPTH is %0d, the pipeline has %0d stages", SCHED_DEPTH, PIPE_DEPTH);
@@ -733,10 +729,10 @@ module ul_txsched
       .out_valid  (tx_cpl.valid),
       .out_rec    (tx_cpl.rec),
       .out_ready  (tx_cpl.ready),
-      .empty      (cpl_empty),
       .ts_waiting (ts_waiting)
   );
 
-  assign cfg.txsched_idle = cpl_empty && !heads.cmd_valid && !pn_wait;
+  // Records that wait for ring room do not hold a TX soft reset, which drops them
+  assign cfg.txsched_idle = !ts_waiting && !heads.cmd_valid && !pn_wait;
 
 endmodule

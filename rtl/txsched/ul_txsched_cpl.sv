@@ -30,7 +30,6 @@ module ul_txsched_cpl
     output tx_cpl_t out_rec,
     input  logic    out_ready,
 
-    output logic empty,
     output logic ts_waiting
 );
 
@@ -58,7 +57,6 @@ module ul_txsched_cpl
   assign out_valid   = (level != '0) && done[read_ptr];
   assign out_rec     = records[read_ptr];
   assign pop         = out_valid && out_ready;
-  assign empty       = (level == '0);
   assign ts_waiting  = sent_out_valid;
 
   // Sent frames waiting for their timestamp

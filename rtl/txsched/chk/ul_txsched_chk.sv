@@ -335,9 +335,10 @@ module ul_txsched_chk
   assert property (@(posedge clk) disable iff (!rst_n || clear) sfd_valid |-> ts_waiting)
   else $error("ul_txsched: SFD timestamp with no sent frame waiting");
 
+  // A TX soft reset drops records that wait for room, so the clear stands in the antecedent
   a_cpl_hold :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
-      (cpl_valid && !cpl_ready) |=> (cpl_valid && $stable(
+      (cpl_valid && !cpl_ready && !clear) |=> (cpl_valid && $stable(
       cpl_rec
   )))
   else $error("ul_txsched: completion dropped or changed under backpressure");
