@@ -153,10 +153,11 @@ module ul_rxdma_chk
     end
   end
 
-  // Handshakes hold until taken
+  // Handshakes hold until taken. The clear is sampled in the antecedent, because disable iff sees
+  // its current value, which has already dropped when the attempt of the clear cycle starts.
   a_aw_stable :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
-    aw_valid && !aw_ready |=> aw_valid && $stable(
+    aw_valid && !aw_ready && !clear |=> aw_valid && $stable(
       aw_id
   ) && $stable(
       aw_addr
@@ -167,7 +168,7 @@ module ul_rxdma_chk
 
   a_w_stable :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
-    w_valid && !w_ready |=> w_valid && $stable(
+    w_valid && !w_ready && !clear |=> w_valid && $stable(
       w_data
   ) && $stable(
       w_strb
@@ -178,7 +179,7 @@ module ul_rxdma_chk
 
   a_ar_stable :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
-    ar_valid && !ar_ready |=> ar_valid && $stable(
+    ar_valid && !ar_ready && !clear |=> ar_valid && $stable(
       ar_id
   ) && $stable(
       ar_addr
@@ -189,7 +190,7 @@ module ul_rxdma_chk
 
   a_rd_stable :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
-    rd_valid && !rd_ready |=> rd_valid && $stable(
+    rd_valid && !rd_ready && !clear |=> rd_valid && $stable(
       rd_line
   ))
   else $error("rxdma: frame buffer read changed while waiting");

@@ -57,9 +57,10 @@ module ul_secy_rx_chk
       gh_last
   ));
 
-  // Buffer reads: writes first, data exactly RXBUF_RD_LATENCY cycles after acceptance
+  // Buffer reads: writes first, data exactly RXBUF_RD_LATENCY cycles after acceptance. A clear
+  // in the cycle of the read or before its data drops the read, with the DMA that asked.
   assert property (@(posedge clk) disable iff (!rst_n) line_write |-> !rd_ready);
   assert property (@(posedge clk) disable iff (!rst_n)
-    rd_valid && rd_ready |-> ##RXBUF_RD_LATENCY rd_data_valid);
+    rd_valid && rd_ready && !clear ##1 !clear [* (RXBUF_RD_LATENCY - 1)] |=> rd_data_valid);
 
 endmodule
