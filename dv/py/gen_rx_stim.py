@@ -27,13 +27,18 @@ THROUGHPUT_RANDOM = 120
 
 CASES = ("macsec_bidir", "throughput", "b2b_sc_an", "ghash_density", "rx_replay",
          "rx_xpn_window_edge", "rx_replay_bad_icv", "counters_same_sa", "rx_soft_reset_macsec",
-         "rx_sc0_es0")
+         "rx_sc0_es0", "rx_soft_reset_read")
 
 # Rounds of rx_soft_reset_macsec: frames before the reset, the frame whose end it follows, and
 # frames after it (the testbench uses the same counts)
 SOFT_RESET_ROUNDS = 6
 SOFT_RESET_BEFORE = 2
 SOFT_RESET_AFTER = 5
+
+# Trials of rx_soft_reset_read, frames in each, and frames after the last trial
+READ_RESET_TRIALS = 32
+READ_RESET_PER_TRIAL = 8
+READ_RESET_FINAL = 16
 
 
 class SecureAssociation:
@@ -461,6 +466,22 @@ def case_rx_sc0_es0(rng):
                                higher.mac)
             out.frame(sa, frame, sa.next_pn)
             sa.next_pn += 1
+    return out
+
+
+def case_rx_soft_reset_read(rng):
+    """Regenerate with: dv/py/gen_rx_stim.py --seed 1 rx_soft_reset_read
+
+    One receive SC with an explicit SCI sends untagged frames of 60 to 400 bytes, four in five of
+    them encrypted, in PN order.
+    """
+    out = Writer("rx_soft_reset_read")
+    sa = SecureAssociation(rng, 0, 0, 0)
+    out.add_sa(sa)
+    count = READ_RESET_TRIALS * READ_RESET_PER_TRIAL + READ_RESET_FINAL
+    for pn in range(1, count + 1):
+        sa.confidentiality = rng.randrange(5) != 0
+        out.frame(sa, make_frame(rng, rng.randint(60, 400), None, False, sa.mac), pn)
     return out
 
 

@@ -399,6 +399,24 @@ module tb_cover
     end
   end
 
+  // ---------------------------------------------------------------------
+  // Receive clears against frame buffer reads
+  // ---------------------------------------------------------------------
+  logic buffer_read;
+  logic buffer_read_before = 1'b0;
+
+  // Count clears in the cycle of a read or the one after, both of which drop its data
+  assign buffer_read = tb_top.dut.rx_buffer.rd_valid === 1'b1
+                    && tb_top.dut.rx_buffer.rd_ready === 1'b1;
+
+  always @(posedge clk) begin
+    if (tb_top.rst_n && tb_top.dut.cfg.rx_clear === 1'b1) begin
+      rx_clears_seen++;
+      if (buffer_read || buffer_read_before) rx_clears_on_read++;
+    end
+    buffer_read_before <= buffer_read;
+  end
+
 endmodule
 
 bind tb_top tb_cover u_cover (.clk(clk));

@@ -76,6 +76,10 @@ package tb_pkg;
   ul_gcl_model gcl_model = new();
   bit rate10 = 0;
 
+  // Receive clears that the RTL testbench saw, and those that dropped a frame buffer read
+  int rx_clears_seen = 0;
+  int rx_clears_on_read = 0;
+
   // Ethernet CRC-32, reflected, over a byte queue
   function automatic logic [31:0] crc32(const ref byte unsigned data[$], input int count);
     logic [31:0] crc;
