@@ -254,6 +254,9 @@
   class ul_gate_schedule;
     ul_gate_list lists[$];
     mtime_t changes[$];
+    // Time from which each list is in force: its change time, or earlier once a backward step
+    // has taken time back past it, because a list runs at T0 + kC for every integer k
+    mtime_t in_force[$];
     // Time ahead at which each change time became known, earliest and latest
     mtime_t known_early[$];
     mtime_t known_late[$];
@@ -286,6 +289,7 @@
     function void reset();
       lists.delete();
       changes.delete();
+      in_force.delete();
       known_early.delete();
       known_late.delete();
       committed.delete();
@@ -381,6 +385,7 @@
       change = change_time(admin, counted_from);
       lists.push_back(admin.copy());
       changes.push_back(change);
+      in_force.push_back(change);
       committed.push_back(ahead);
       waited.push_back(waits);
       known_early.push_back(counted_from);
@@ -425,13 +430,14 @@
     function bit cancel(mtime_t at, longint write_cycle);
       bit any;
       any = 0;
-      while (changes.size() > 0 && changes[$] > at && !locked(changes.size() - 1, at)) begin
+      while (changes.size() > 0 && in_force[$] > at && !locked(changes.size() - 1, at)) begin
         if (at >= known_early[changes.size() - 1]) begin
           disturb_cycles.push_back(write_cycle);
           disturb_sure.push_back(at >= known_late[changes.size() - 1]);
         end
         void'(lists.pop_back());
         void'(changes.pop_back());
+        void'(in_force.pop_back());
         void'(known_early.pop_back());
         void'(known_late.pop_back());
         void'(committed.pop_back());
@@ -442,7 +448,7 @@
     endfunction
 
     function bit pending(mtime_t at);
-      return changes.size() > 0 && changes[$] > at;
+      return changes.size() > 0 && in_force[$] > at;
     endfunction
 
     // Longest window that the engine reports for a class with time ahead t. unlimited is set
@@ -515,7 +521,7 @@
 
     // Index of the list in force at a time, -1 before the first change
     function int list_at(mtime_t t);
-      for (int i = changes.size() - 1; i >= 0; i--) if (changes[i] <= t) return i;
+      for (int i = changes.size() - 1; i >= 0; i--) if (in_force[i] <= t) return i;
       return -1;
     endfunction
 
@@ -524,6 +530,29 @@
       int i;
       i = list_at(t);
       return (i < 0) ? null : lists[i];
+    endfunction
+
+    // Cycle boundary of list i at or before t. Before the change time it can lie below time
+    // zero, where it wraps, so only the offset t - start is used as a number.
+    function mtime_t boundary_before(int i, mtime_t t);
+      mtime_t period;
+      period = {lists[i].cycle_ns, 32'h0};
+      if (t >= changes[i]) return changes[i] + ((t - changes[i]) / period) * period;
+      return changes[i] - ((changes[i] - t + period - 1) / period) * period;
+    endfunction
+
+    // Step or set that takes time ahead from old_ahead to new_ahead. The list that the old lead
+    // time had reached stays in force, also before its change time. Times that the step repeats
+    // then take that list for frames released before the step as well, so the list is put in
+    // force from 1 us before new_ahead, which also covers the cycles by which the timestamps
+    // move the step.
+    function void step_list(mtime_t old_ahead, mtime_t new_ahead);
+      int i;
+      mtime_t from;
+      i = list_at({old_ahead[95:32] + 64'(GCL_LEAD_NS), 32'h0});
+      if (i < 0) return;
+      from = (new_ahead[95:32] > 64'd1_000) ? {new_ahead[95:32] - 64'd1_000, 32'h0} : '0;
+      if (from < in_force[i]) in_force[i] = from;
     endfunction
 
     // Start of the last cycle of list i, the one that ends at the next change. The comparison
@@ -538,8 +567,8 @@
       reach = period + {lists[i].extension_ns, 32'h0};
       next = changes[i+1];
       known = use_late ? known_late[i+1] : known_early[i+1];
-      if (known < changes[i]) known = changes[i];
-      start = changes[i] + ((known - changes[i]) / period) * period;
+      if (known < in_force[i]) known = in_force[i];
+      start = boundary_before(i, known);
       if (start + reach < next) start += ((next - start - reach + period - 1) / period) * period;
       return start;
     endfunction
@@ -550,7 +579,7 @@
                            output mtime_t span);
       mtime_t period;
       period = {lists[i].cycle_ns, 32'h0};
-      start = changes[i] + ((t - changes[i]) / period) * period;
+      start = boundary_before(i, t);
       limit = period;
       span = period;
       if (i + 1 < changes.size()) begin
@@ -576,7 +605,7 @@
       if (i < 0) begin
         logic [7:0] g;
         g = idle_at(t, next_edge);
-        if (changes.size() > 0 && changes[0] < next_edge) next_edge = changes[0];
+        if (changes.size() > 0 && in_force[0] < next_edge) next_edge = in_force[0];
         return g;
       end
       cycle_of(i, t, start, limit, span);
@@ -619,7 +648,7 @@
       while (cursor < horizon) begin
         g = gates_at(cursor, next_edge);
         if (!g[cls]) return cursor;
-        if (list_at(cursor) < 0 && changes.size() > 0 && next_edge == changes[0]) return next_edge;
+        if (list_at(cursor) < 0 && changes.size() > 0 && next_edge == in_force[0]) return next_edge;
         closed = closed_instant(next_edge);
         if (closed[cls]) return next_edge;
         cursor = next_edge;
@@ -673,7 +702,7 @@
       logic [7:0] closed;
       g = gates_at(t, next_edge);
       if (!g[cls]) return t;
-      if (list_at(t) < 0 && changes.size() > 0 && next_edge == changes[0]) return next_edge;
+      if (list_at(t) < 0 && changes.size() > 0 && next_edge == in_force[0]) return next_edge;
       if (next_edge >= horizon) return horizon;
       closed = closed_instant(next_edge);
       if (closed[cls]) return next_edge;

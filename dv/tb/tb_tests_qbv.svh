@@ -759,6 +759,10 @@
     qbv_adjust_window(a);
     a.ahead_cycle = a.latest;
     qbv_apply(a, a.ahead_cycle);
+    if (kind == "step" || kind == "set") begin
+      qbv_sched.step_list(clock_model.now(a.ahead_cycle - 1 + AHEAD_CYCLES),
+                          clock_model.now(a.ahead_cycle + AHEAD_CYCLES));
+    end
     qbv_adjustments.push_back(a);
     $display("%s: %s %0d written in cycle %0d, response in cycle %0d", name, kind, value,
              a.write_cycle, a.response_cycle);
