@@ -566,13 +566,20 @@ package ul_model_pkg;
       return suite_is_xpn(suite) ? 64'hFFFF_FFFF_FFFF_FFFF : 64'hFFFF_FFFF;
     endfunction
 
+    // The SC is enabled and its encoding SA is installed, in use and not exhausted
+    function bit tx_usable(int sc);
+      int slot;
+      slot = 4 * sc + int'(tx_sc[sc].encoding_an);
+      return tx_sc[sc].enable && tx_in_use[slot] && !tx_exhausted[slot] && tx_installed[slot];
+    endfunction
+
     // PN for a transmit frame of an SC released now, 0 when NO_SA
     function bit tx_allocate(int sc, output int an, output logic [63:0] pn);
       int slot;
       an   = int'(tx_sc[sc].encoding_an);
       slot = 4 * sc + an;
       pn   = '0;
-      if (!tx_in_use[slot] || tx_exhausted[slot] || !tx_installed[slot]) return 0;
+      if (!tx_usable(sc)) return 0;
       pn = tx_next_pn[slot];
       if (pn == last_pn(tx_suite[slot])) tx_exhausted[slot] = 1;
       else tx_next_pn[slot] = pn + 1;
