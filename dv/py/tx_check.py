@@ -2,7 +2,8 @@
 """Decrypt the transmit capture, compare it with the posted frames and decode it with tshark.
 
 The testbench writes the capture (nanosecond pcap, FCS stripped) and an expect file with the
-transmit keys, the SC settings and every posted frame with its completion. Every suite is
+transmit keys, the SC settings and every posted frame with its completion. A frame released near
+an SA commit can name the SC settings it was built with, which then replace those of its SC. Every suite is
 decrypted with scapy's MACsec layer (scapy.contrib.macsec), which covers the XPN suites
 through its SSCI and salt arguments and runs AES-GCM from the cryptography package.
 """
@@ -43,6 +44,22 @@ class SecureChannel:
         self.confidentiality = int(fields[4]) != 0
         self.offset = OFFSETS[int(fields[5])]
         self.sci = int(fields[6], 16)
+        # ES and SCB are compared only where a frame names them
+        self.end_station = None
+        self.scb = None
+
+
+class FrameSettings(SecureChannel):
+    """SC settings that one frame was built with, when a commit changed them near its release."""
+
+    def __init__(self, fields):
+        self.cookie = int(fields[1])
+        self.include_sci = int(fields[2]) != 0
+        self.end_station = int(fields[3]) != 0
+        self.scb = int(fields[4]) != 0
+        self.confidentiality = int(fields[5]) != 0
+        self.offset = OFFSETS[int(fields[6])]
+        self.sci = int(fields[7], 16)
 
 
 class Posted:
@@ -57,10 +74,11 @@ class Posted:
         self.pn = int(fields[7], 16) if all(c in "0123456789abcdefABCDEF" for c in fields[7]) else -1
         self.frame = None if fields[8] == "-" else bytes.fromhex(fields[8])
         self.matched = False
+        self.settings = None
 
 
 def read_expect(path):
-    keys, channels, posted = {}, {}, []
+    keys, channels, posted, settings = {}, {}, [], {}
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             fields = line.split()
@@ -73,10 +91,15 @@ def read_expect(path):
             elif fields[0] == "txsc" and len(fields) == 7:
                 channel = SecureChannel(fields)
                 channels[channel.sc] = channel
+            elif fields[0] == "framesc" and len(fields) == 8:
+                frame_settings = FrameSettings(fields)
+                settings[frame_settings.cookie] = frame_settings
             elif fields[0] == "frame" and len(fields) == 9:
                 posted.append(Posted(fields))
             else:
                 raise ValueError(f"{path}:{number}: cannot parse '{line.rstrip()}'")
+    for post in posted:
+        post.settings = settings.get(post.cookie)
     return keys, channels, posted
 
 
@@ -88,7 +111,7 @@ def sci_of(tag):
 def decrypt(packet, post, keys, channels):
     """Return the plaintext frame, or None when the ICV does not verify."""
     key = keys.get((post.sc, post.an))
-    channel = channels.get(post.sc)
+    channel = post.settings or channels.get(post.sc)
     if key is None or channel is None:
         return None
     tag = packet[MACsec]
@@ -114,7 +137,14 @@ def check_tags(packet, post, channels):
     """SecTAG fields against the SC settings."""
     problems = []
     tag = packet[MACsec]
-    channel = channels[post.sc]
+    channel = post.settings or channels[post.sc]
+    # IEEE Std 802.1AE, 9.5: with ES set, SC is clear
+    if tag.ES and tag.SC:
+        problems.append("SC and ES both set")
+    if channel.end_station is not None and bool(tag.ES) != channel.end_station:
+        problems.append(f"ES bit {tag.ES}, ES set to {int(channel.end_station)}")
+    if channel.scb is not None and bool(tag.SCB) != channel.scb:
+        problems.append(f"SCB bit {tag.SCB}, SCB set to {int(channel.scb)}")
     if bool(tag.SC) != channel.include_sci:
         problems.append(f"SC bit {tag.SC}, SC set to {int(channel.include_sci)}")
     if bool(tag.E) != channel.confidentiality or bool(tag.C) != channel.confidentiality:
