@@ -1814,6 +1814,7 @@ module tb_tests
   `include "tb_tests_rx.svh"
   `include "tb_tests_pool2.svh"
   `include "tb_tests_reset.svh"
+  `include "tb_tests_edge.svh"
 
   // ---------------------------------------------------------------------
   // Run and finish
