@@ -152,7 +152,7 @@ The register block handles one transaction at a time, in the order the address h
 Registers
 ---------
 
-Registers are 32 bits wide. RW registers read back what was written, RO registers ignore writes, W1C bits are cleared by writing 1, W registers read as zero, and SC bits clear themselves. Reserved bits read as zero. Reset values are zero unless stated. Plain registers and W1C bits honour the byte strobes. ADJ_PPB, STEP_NS and SLEW_NS take the whole word when any strobe is set. A field written with an encoding the table does not list (OFFSET 3, VALIDATE_FRAMES 3) is refused with SLVERR.
+Registers are 32 bits wide. RW registers read back what was written, a write of an RO register is ignored and gets OKAY, W1C bits are cleared by writing 1, W registers read as zero, and SC bits clear themselves. Reserved bits read as zero. Reset values are zero unless stated. Plain registers and W1C bits honour the byte strobes. ADJ_PPB, STEP_NS and SLEW_NS take the whole word when any strobe is set. A field written with an encoding the table does not list (OFFSET 3, VALIDATE_FRAMES 3) is refused with SLVERR. A handshake completes in the cycle in which its valid and ready are both high, and w is that cycle of the last address or data handshake of a write.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -262,7 +262,7 @@ The clock keeps PTP time (48-bit seconds, 30-bit nanoseconds, 32-bit fraction of
    * - 0x011C
      - STEP_NS
      - W
-     - Signed step in nanoseconds, added to both time formats.
+     - Signed step in nanoseconds, added to both time formats. A step must not take time now below zero.
    * - 0x0120
      - SLEW_NS
      - W
@@ -430,9 +430,11 @@ The transmit completion ring is one ring of 32-byte records shared by all classe
 
 TXC_ADDR_L, TXC_ADDR_H and TXC_SIZE can be written only while CTRL.TX_ENABLE is 0, TXC_HEAD equals TXC_TAIL, and every record that the block has taken from the scheduler has been written (TXC_TAIL has reached every record taken). A write at another time, a TXC_SIZE outside 2 to 65535 or at or below TXC_TAIL, and a TXC_HEAD at or above TXC_SIZE are refused with SLVERR. The value judged is the register value that the write would leave, after its byte strobes. The block sees its own progress one cycle late, so a write in the cycle in which TXC_TAIL reaches the last record taken is also refused. A record that waits in the scheduler and has not been taken does not hold the write back, and it is written to the ring as configured when it is taken. Configure the completion ring before you enable transmission. A TX soft reset sets TXC_HEAD and TXC_TAIL to 0.
 
-TXC_COALESCE counts the cycles in which the oldest unwritten record waits while no burst is being written. The count starts again while the data of a burst is written, so a record that is taken during a burst, also one that ``m_axi_wready`` holds up, can wait for the rest of that burst and then TXC_COALESCE cycles more.
+TXC_COALESCE counts the cycles in which the oldest unwritten record waits while no burst is being written. The count starts again while the data of a burst is written, so a record that is taken during a burst, also one that ``m_axi_wready`` holds up, can wait for the rest of that burst and then TXC_COALESCE cycles more. Records that reach a 4 KB boundary or the end of the ring, so that no later record can join their burst, are written without waiting.
 
 The ring holds at most TXC_SIZE - 1 unread records. The block counts a record against the ring when it takes the record from the scheduler, before the record is written. The ring is therefore full once TXC_SIZE - 1 records lie between TXC_HEAD and the last record taken, including records that still wait to join a burst. Completions then wait inside the block, and decisions stop once the completion queue is full (see "Release rules"). IRQ_TX_CAUSE[2] is set in the first cycle in which a record waits because the ring is full. It is set again only after the ring has had room in between.
+
+A write response error on a burst of records sets IRQ_TX_CAUSE[1]. Its records are not written again, and TXC_TAIL moves past them.
 
 Transmit buffering
 ~~~~~~~~~~~~~~~~~~
@@ -539,7 +541,7 @@ The DMA keeps the buffers it has fetched while a ring is disabled (see "Requests
      - RW
      - [15:0] cycles after which a partly filled write-combining buffer is written. Reset 256. Below 128 the partly filled bursts of short frames on four rings can use up the write IDs, and the receive path no longer keeps line rate.
 
-PTP frames (EtherType 0x88F7, directly or behind one VLAN tag, found after decryption) always go to ring 0.
+PTP frames (EtherType 0x88F7, directly or behind one VLAN tag, found after decryption) always go to ring 0. A VLAN tag is a C-tag, TPID 0x8100. An S-tagged frame (0x88A8) counts as untagged for the steering, FLAGS.VLAN and the PTP test.
 
 Scheduler registers
 ~~~~~~~~~~~~~~~~~~~
@@ -709,7 +711,7 @@ The SA tables exist twice. Software writes the shadow copy, and a write of SA_CO
    * - 0x2000 + 16s
      - TX_SC_CTRL_s
      - RW
-     - Transmit SC s (0 to 7): [0] ENABLE, [2:1] ENCODING_AN, [3] INCLUDE_SCI, [4] ES, [5] SCB, [6] CONFIDENTIALITY, [9:8] OFFSET (0 for 0 bytes, 1 for 30, 2 for 50).
+     - Transmit SC s (0 to 7): [0] ENABLE, [2:1] ENCODING_AN, [3] INCLUDE_SCI, [4] ES, [5] SCB, [6] CONFIDENTIALITY, [9:8] OFFSET (0 for 0 bytes, 1 for 30, 2 for 50). A MACsec frame of an SC with ENABLE 0 completes as NO_SA.
    * - 0x2004 + 16s
      - TX_SC_SCI_L_s
      - RW
@@ -753,7 +755,7 @@ The SA tables exist twice. Software writes the shadow copy, and a write of SA_CO
    * - 0x2410
      - TX_PN_EXHAUSTED
      - RO
-     - Bit k set when transmit SA k has used its last PN.
+     - Bit k set when transmit SA k has used its last PN. A key install into slot k clears bit k.
 
 A commit is refused as a whole, with SLVERR, COMMIT_REFUSED set and nothing copied, when a dirty SA entry has IN_USE set but its key slot holds no installed key (see the key registers). The commit finishes within the register access, so COMMIT_BUSY always reads 0. Every commit that changes the IN_USE or SUITE field of a receive SA entry increments that entry's generation number, which frames in flight are checked against.
 
@@ -1084,7 +1086,7 @@ Transmit descriptor
 
 An inline frame (NUM_BUFFERS 0 and FLAGS.INLINE) of at most 192 bytes is carried in the ring itself, in the ceil(FRAME_LEN / 64) entries that follow its descriptor, starting at byte 0 of the first of them. These entries belong to the frame and HEAD moves past them with it.
 
-A descriptor with INLINE set and NUM_BUFFERS 0 always occupies 1 + ceil(min(FRAME_LEN, 192) / 64) entries, also when it is malformed. A descriptor with INLINE set, 1 to 4 buffers and a FRAME_LEN of at most 192 is a gather descriptor. With INLINE set, a FRAME_LEN above 192 is always malformed. A descriptor is malformed, and completes with status DESC_ERROR without sending anything, when NUM_BUFFERS is above 4, NUM_BUFFERS is 0 without INLINE, an inline FRAME_LEN is above 192, the buffer lengths do not add up to FRAME_LEN, FRAME_LEN is outside 60 to 1,996, SC is above 7, or LAUNCH is set with LAUNCH_SEC of 2^33 or more or LAUNCH_NS of 10^9 or more. A frame whose buffer read returns an error response completes with status BUS_ERROR. A descriptor entry whose own read returns an error completes as a one-entry BUS_ERROR record. Error records are completed in ring order with the other frames of their ring, with no PN and a zero timestamp.
+A descriptor with INLINE set and NUM_BUFFERS 0 always occupies 1 + ceil(min(FRAME_LEN, 192) / 64) entries, also when it is malformed. A descriptor with INLINE set, 1 to 4 buffers and a FRAME_LEN of at most 192 is a gather descriptor. With INLINE set, a FRAME_LEN above 192 is always malformed. A descriptor is malformed, and completes with status DESC_ERROR without sending anything, when NUM_BUFFERS is above 4, NUM_BUFFERS is 0 without INLINE, an inline FRAME_LEN is above 192, the buffer lengths do not add up to FRAME_LEN, FRAME_LEN is outside 60 to 1,996, SC is above 7, or LAUNCH is set with LAUNCH_SEC of 2^33 or more or LAUNCH_NS of 10^9 or more. A frame whose buffer read returns an error response completes with status BUS_ERROR. A descriptor entry whose own read returns an error completes as a one-entry BUS_ERROR record. COOKIE, SC and AN of such a record are meaningless. Error records are completed in ring order with the other frames of their ring, with no PN and a zero timestamp.
 
 Transmit reads and line rate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1404,7 +1406,7 @@ Transmit completion record
    * - 0x03
      - 1
      - AN
-     - AN the frame was sent with.
+     - AN the frame was sent with. AN is meaningless for a frame sent without MACsec and for a frame that was not sent.
    * - 0x04
      - 2
      - DESC_INDEX
@@ -1452,7 +1454,7 @@ Receive buffer descriptor
      - BUF_LEN
      - Buffer length in bytes, a multiple of 64, at least 2,048. At most the first 64 KB of a buffer are used.
 
-Frames are packed into the current buffer of their ring. Each frame starts at a 64-byte aligned offset, directly after the previous frame of that ring rounded up to 64 bytes. A frame that does not fit into the rest of the buffer goes to the start of the next buffer, and the rest of the old buffer stays unused. A buffer is given back to software when its last frame's completion has been written. A frame longer than a whole buffer is discarded and counted in DROPS, and the buffer is kept. A write response error marks every frame with bytes in that burst with FLAGS.BUS_ERROR.
+Frames are packed into the current buffer of their ring. Each frame starts at a 64-byte aligned offset, directly after the previous frame of that ring rounded up to 64 bytes. A frame that does not fit into the rest of the buffer goes to the start of the next buffer, and the rest of the old buffer stays unused. A buffer is given back to software when its last frame's completion has been written. A frame longer than a whole buffer is discarded and counted in DROPS, and the buffer is kept. A write response error marks every frame with bytes in that burst with FLAGS.BUS_ERROR. A buffer descriptor whose read beat returns an error response is skipped. BUF_HEAD passes it, its buffer is not used, and IRQ_RX_CAUSE[1] is set.
 
 Receive completion record
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1518,7 +1520,7 @@ Receive completion record
      - TS_FRAC
      - SFD timestamp, fraction.
 
-Only delivered frames get a completion record. A completion record is written only after every data write of its frame has its write response, and the records of one ring are in frame order.
+Only delivered frames get a completion record. A completion record is written only after every data write of its frame has its write response, and the records of one ring are in frame order. A write response error on a burst of records sets IRQ_RX_CAUSE[1]. Its records are not written again, and CPL_TAIL moves past them.
 
 Time and timing
 ---------------
@@ -2031,6 +2033,8 @@ Resets
 
 The hard reset (``rst_n`` low) resets the whole block. After it ends, the counter memories are cleared one row per cycle for SWEEP_CYCLES cycles (STATUS.SWEEP_BUSY). Receive input is ignored, the scheduler takes no transmit decision and counter reads wait until the sweep ends (see "Counter resets and the sweep"). A register access may be offered in the first cycle after ``rst_n`` goes high. Its handshake completes one cycle later, because the ready signals come from flops.
 
+The hard reset does not wait for the AXI4 transactions of the manager port that are outstanding when ``rst_n`` falls, and after it the block would take a late response as one to its own later requests. The subordinate side of the AXI4 manager port must therefore be reset with ``rst_n``, or a TX soft reset and an RX soft reset, with CTRL.TX_ENABLE and CTRL.RX_ENABLE at 0, must first end every transaction. No response to a transaction issued before a hard reset may arrive after it.
+
 A soft reset clears one direction and leaves everything else running.
 
 .. list-table::
@@ -2238,7 +2242,7 @@ The checks are made in this order, and the first that applies decides the frame.
      - Deliver, OK
      - 
 
-The Late test comes before the ICV result, so a replayed frame with a bad ICV counts as Late. With REPLAY_PROTECT set, a recovered XPN beyond 2^64 - 1 counts as Late. Without it the recovered upper half wraps to zero and the frame is decrypted with that PN. A frame sent with another PN then fails its ICV check, and a frame sent with that PN counts as Delayed. A SecTAG whose PN field is zero is malformed (BadTag) unless the frame belongs to a known receive SC and the SA table entry of its AN has one of the XPN suites. With XPN a zero PN field is the lower half of a valid packet number, such as 2^33. A frame without an SCI in its SecTAG (SC = 0) and with ES = 1 has the SCI made of its source address and port number 1. With ES = 0 it belongs to the lowest-numbered enabled receive SC, and no SCI is compared, so its source address plays no part. A frame is decided by the validateFrames mode in force when it is parsed and the mode in force when it commits: a frame parsed in Disabled mode and committed in Check or Strict mode counts as having a bad ICV, and a frame committed in Disabled mode follows the Disabled row. Any change to an SA's entry while its frames are in flight (detected through the generation number and a per-frame flag that is checked every cycle, so a generation that wraps around is still seen) makes those frames frames with no usable SA.
+The Late test comes before the ICV result, so a replayed frame with a bad ICV counts as Late. With REPLAY_PROTECT set, a recovered XPN beyond 2^64 - 1 counts as Late. Without it the recovered upper half wraps to zero and the frame is decrypted with that PN. A frame sent with another PN then fails its ICV check, and a frame sent with that PN counts as Delayed. A SecTAG whose PN field is zero is malformed (BadTag) unless the frame belongs to a known receive SC and the SA table entry of its AN has one of the XPN suites. With XPN a zero PN field is the lower half of a valid packet number, such as 2^33. A frame without an SCI in its SecTAG (SC = 0) and with ES = 1 has the SCI made of its source address and port number 1. With ES = 0 it belongs to the lowest-numbered enabled receive SC, and no SCI is compared, so its source address plays no part. A frame is decided by the validateFrames mode in force when it is parsed and the mode in force when it commits: a frame parsed in Disabled mode and committed in Check or Strict mode counts as having a bad ICV, and a frame committed in Disabled mode follows the Disabled row. A frame's SC is bound when its SecTAG is parsed, and its SA entry is read one cycle later. Let q be the cycle in which the word that holds byte 39 of the frame (byte 0 is the first destination address byte) is taken from ``xgmii_rxd``. An SA_COMMIT write with w at or before q + 1 is seen by the SC lookup, and one with w at or before q + 2 decides whether the SA is in use. A commit with w at or after q + 3 that changes the IN_USE or SUITE field of that SA entry while the frame is in flight makes it a frame with no usable SA. This is detected through the generation number and a per-frame flag that is checked every cycle, so a generation that wraps around is still seen.
 
 For the XPN suites the commit can differ from a one-frame-at-a-time receiver in one case. A frame is parsed, and its upper PN half recovered, while earlier frames are still in flight. If an earlier frame then moves the lowest acceptable PN across a 2^32 boundary, the later frame was decrypted with the old upper half. The commit sees the different recovered half and treats the frame as having a bad ICV, where a one-frame-at-a-time receiver would have accepted it. This needs PNs that jump by nearly 2^32 between frames in flight, which a conforming transmitter never sends. The Murphi model of the receive pipeline found this case.
 
@@ -2585,7 +2589,7 @@ A clock step or set waits only for the segment on the wire, gap included, and no
 Verify process
 ~~~~~~~~~~~~~~
 
-Verification follows the verify process of IEEE Std 802.3, clause 99. While MM_CTRL.ENABLE is 1 and VERIFY_DISABLE is 0, the block sends a verify mPacket and waits MM_VERIFY_TIME milliseconds for a respond mPacket from the partner. VERIFY_STATUS reads VERIFYING from the first verify mPacket on. A respond ends verification with VERIFY_STATUS SUCCEEDED, and preemption becomes active. After three verify mPackets without a respond, VERIFY_STATUS becomes FAILED, IRQ_SYS_CAUSE[7] is set and preemption stays inactive. A verify mPacket from the partner is answered with a respond mPacket. VERIFY_STATUS reads INITIAL while ENABLE is 0 and DISABLED while VERIFY_DISABLE is 1, and setting ENABLE with VERIFY_DISABLE 0 starts a new verification at its first attempt. A respond ends verification whichever of the three verify mPackets it answers, and a respond outside VERIFYING is ignored. A TX soft reset leaves verification as it is.
+Verification follows the verify process of IEEE Std 802.3, clause 99. While MM_CTRL.ENABLE is 1 and VERIFY_DISABLE is 0, the block sends a verify mPacket and waits MM_VERIFY_TIME milliseconds for a respond mPacket from the partner. VERIFY_STATUS reads VERIFYING from the first verify mPacket on. A respond ends verification with VERIFY_STATUS SUCCEEDED, and preemption becomes active. After three verify mPackets without a respond, VERIFY_STATUS becomes FAILED, IRQ_SYS_CAUSE[7] is set and preemption stays inactive. A verify mPacket from the partner is answered with a respond mPacket. VERIFY_STATUS reads DISABLED while VERIFY_DISABLE is 1, also while ENABLE is 0, and INITIAL while both are 0, and setting ENABLE with VERIFY_DISABLE 0 starts a new verification at its first attempt. A respond ends verification whichever of the three verify mPackets it answers, and a respond outside VERIFYING is ignored. A TX soft reset leaves verification as it is.
 
 Verification
 ------------
