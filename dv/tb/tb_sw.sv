@@ -41,6 +41,8 @@ module tb_sw
   logic [39:0] gather_next = GATHER_BASE;
   // Start every gather buffer on a multiple of this many bytes when it is above 0
   int gather_align = 0;
+  // Cut gather buffers at most this many bytes long when above 0
+  int gather_piece_max = 0;
   int next_cookie = 1;
   int errors;
   // Set to post descriptors without moving TAIL, for tx_flush_tails to start them at once
@@ -491,9 +493,20 @@ module tb_sw
       logic [63:0] addrs[4];
       remaining = frame.size();
       for (int i = 0; i < buffers; i++) begin
-        lengths[i] = (i == buffers - 1) ? remaining :
-            1 + int'($urandom_range(remaining - (buffers - i)) % 700);
-        if (lengths[i] > remaining - (buffers - 1 - i)) lengths[i] = remaining - (buffers - 1 - i);
+        if (gather_piece_max > 0) begin
+          int shortest;
+          int longest;
+          shortest = remaining - gather_piece_max * (buffers - 1 - i);
+          if (shortest < 1) shortest = 1;
+          longest = remaining - (buffers - 1 - i);
+          if (longest > gather_piece_max) longest = gather_piece_max;
+          lengths[i] = shortest + int'($urandom_range(longest - shortest));
+        end else begin
+          lengths[i] = (i == buffers - 1) ? remaining :
+              1 + int'($urandom_range(remaining - (buffers - i)) % 700);
+          if (lengths[i] > remaining - (buffers - 1 - i))
+            lengths[i] = remaining - (buffers - 1 - i);
+        end
         remaining -= lengths[i];
         gather_next += 40'($urandom_range(63));
         if (gather_align > 0)

@@ -1813,6 +1813,7 @@ module tb_tests
   `include "tb_tests_pool.svh"
   `include "tb_tests_rx.svh"
   `include "tb_tests_pool2.svh"
+  `include "tb_tests_mix.svh"
 
   // ---------------------------------------------------------------------
   // Run and finish

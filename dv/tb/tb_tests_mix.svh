@@ -1,0 +1,222 @@
+// Line rate of mixed inline and gathered streams
+
+  // Tests of this group, one process each
+  `TB_TEST(tx_mix)
+
+  // Rings 0 and 1 are kept full: a ring that holds no more than MIX_RING_LOW frames ahead of
+  // its HEAD gets MIX_BATCH more and one TAIL write
+  localparam int MIX_RINGS = 2;
+  localparam int MIX_RING_LOW = 24;
+  localparam int MIX_BATCH = 16;
+  localparam int MIX_BATCHES = 24;
+  localparam int MIX_SHORT_LEN = 64;
+  localparam int MIX_PIECE_MAX = 700;
+  localparam int MIX_LONG_PIECES = 3;
+  localparam int MIX_LONG_ALIGN = 256;
+  // Transmit SCs that tx_macsec_all_scs sets up without an SCI
+  localparam int MIX_SCS[4] = '{1, 3, 4, 6};
+
+  // Post one frame of a mixed stream. The random stream follows the mixed rows of "Transmit reads
+  // and line rate", and the periodic one sends 15 short frames, then one of FRAME_MAX bytes.
+  task automatic mix_post(int cls, bit periodic, int inline_share, int index);
+    byte unsigned frame[$];
+    tb_tx_post post;
+    int length;
+    int buffers;
+    int pick;
+    length  = MIX_SHORT_LEN;
+    buffers = 0;
+    if (periodic) begin
+      if (index % MIX_BATCH == MIX_BATCH - 1) begin
+        length  = FRAME_MAX;
+        buffers = MIX_LONG_PIECES;
+      end
+    end else if (int'($urandom_range(99)) >= inline_share) begin
+      int fewest;
+      pick = int'($urandom_range(9));
+      length = (pick == 0) ? 60 : (pick == 1) ? FRAME_MAX : 60 + int'($urandom_range(
+          FRAME_MAX - 60));
+
+      // Gather a third of the frames that fit inline, and every longer one
+      if (length > INLINE_MAX || $urandom_range(2) == 0) begin
+        fewest  = (length + MIX_PIECE_MAX - 1) / MIX_PIECE_MAX;
+        buffers = fewest + int'($urandom_range(4 - fewest));
+      end
+    end
+    random_frame(length, -1, 0, frame);
+    tb_top.sw.tx_send(cls, 1'b0, '0, MIX_SCS[index%4], 1'b1, frame, buffers, post);
+  endtask
+
+  // Frames of a ring that the DMA has not yet parsed, those from HEAD up to TAIL
+  task automatic mix_waiting(int cls, output int waiting);
+    logic [31:0] head;
+    int size;
+    int ahead;
+    tb_top.sw.csr_read(REG_TXR_BASE + 16'(TXR_STRIDE * cls) + TXR_HEAD, head);
+    size = tb_top.sw.tx_ring_size[cls];
+    ahead = (tb_top.sw.tx_tail[cls] - int'(head[15:0]) + size) % size;
+    waiting = 0;
+    foreach (tb_top.sw.posts[i]) begin
+      if (tb_top.sw.posts[i].cls == cls
+          && (tb_top.sw.posts[i].desc_index - int'(head[15:0]) + size) % size < ahead)
+        waiting++;
+    end
+  endtask
+
+  // Post a batch on a ring and move its TAIL once
+  task automatic mix_batch(int cls, bit periodic, int inline_share, inout int posted);
+    for (int i = 0; i < MIX_BATCH; i++) begin
+      mix_post(cls, periodic, inline_share, posted);
+      posted++;
+    end
+    tb_top.sw.csr_write(REG_TXR_BASE + 16'(TXR_STRIDE * cls) + TXR_TAIL, tb_top.sw.tx_tail[cls]);
+  endtask
+
+  // Streams of 64-byte inline frames mixed with gathered frames of up to FRAME_MAX bytes on two
+  // full rings. Every start position after the start-up interval must be taken.
+  task automatic test_tx_mix();
+    int inline_share;
+    int latency;
+    bit periodic;
+    int posted[MIX_RINGS];
+    int batches[MIX_RINGS];
+    tb_tx_post by_time[string];
+    longint tail_cycle;
+    longint stop_cycle;
+    int wire_first;
+    int wire_last;
+    int first;
+    int last;
+    int lost_count;
+    longint lost_bytes;
+    longint lost_largest;
+    longint lost_earliest;
+    longint lost_latest;
+    longint span;
+    longint cycles;
+
+    inline_share = 85;
+    latency = 0;
+    void'($value$plusargs("mix_inline=%d", inline_share));
+    void'($value$plusargs("mix_latency=%d", latency));
+    periodic = $test$plusargs("mix_periodic");
+    set_memory_random(1);
+    tb_top.mem.stall_r = 0;
+    tb_top.mem.stall_w = 0;
+    if (latency > 0) begin
+      tb_top.mem.latency_min = latency;
+      tb_top.mem.latency_max = latency;
+    end
+    start();
+    tx_macsec_all_scs();
+    tb_top.sw.gather_piece_max = MIX_PIECE_MAX;
+    tb_top.sw.gather_align = periodic ? MIX_LONG_ALIGN : 0;
+    $display("%s: %s stream on rings 0 and 1, read latency %0d to %0d cycles", name,
+             periodic ? "periodic" : $sformatf("%0d %% inline", inline_share),
+             tb_top.mem.latency_min, tb_top.mem.latency_max);
+
+    // Fill both rings, then start them
+    tb_top.sw.hold_tail = 1;
+    for (int r = 0; r < MIX_RINGS; r++) begin
+      posted[r] = 0;
+      for (int i = 0; i < 2 * MIX_BATCH; i++) begin
+        mix_post(r, periodic, inline_share, posted[r]);
+        posted[r]++;
+      end
+      batches[r] = 2;
+    end
+    wire_first = tb_top.pcs_tx.frames.size();
+    tail_cycle = tb_top.cycle;
+    tb_top.sw.tx_flush_tails();
+
+    // Keep both rings full, and end the measure when the first ring gets its last batch
+    stop_cycle = 0;
+    while (batches[0] < MIX_BATCHES || batches[1] < MIX_BATCHES) begin
+      tb_top.sw.tx_poll();
+      for (int r = 0; r < MIX_RINGS; r++) begin
+        int waiting;
+        if (batches[r] == MIX_BATCHES) continue;
+        mix_waiting(r, waiting);
+        if (waiting <= MIX_RING_LOW) begin
+          mix_batch(r, periodic, inline_share, posted[r]);
+          batches[r]++;
+          if (batches[r] == MIX_BATCHES && stop_cycle == 0) stop_cycle = tb_top.cycle;
+          $display("%s: batch %0d of ring %0d posted in cycle %0d", name, batches[r], r,
+                   tb_top.cycle - tail_cycle);
+        end
+      end
+      repeat (20) @(posedge clk);
+    end
+    tb_top.sw.hold_tail = 0;
+    tx_check_all();
+
+    // Measure from the end of the start-up interval
+    wire_last = tb_top.pcs_tx.frames.size() - 1;
+    while (wire_last > wire_first && tb_top.pcs_tx.frames[wire_last].start_cycle >= stop_cycle)
+      wire_last--;
+    first = tx_first_after(wire_first, wire_last, tail_cycle);
+    last = wire_last;
+    if (last - first < THROUGHPUT_MIN_WINDOW) begin
+      fail($sformatf("measured window of %0d frames, below %0d", last - first,
+                     THROUGHPUT_MIN_WINDOW));
+      return;
+    end
+    span = tx_line_span(first, last);
+    cycles = tb_top.pcs_tx.frames[last].start_cycle - tb_top.pcs_tx.frames[first].start_cycle;
+    $display("%s: %.3f Gb/s over frames %0d to %0d, %0d cycles for a line-rate span of %0d bytes",
+             name, tx_rate(first, last), first, last, cycles, span);
+
+    // List every lost start position with the frame after it
+    foreach (tb_top.sw.posts[i]) begin
+      if (tb_top.sw.posts[i].done && tb_top.sw.posts[i].status == TX_ST_OK)
+        by_time[$sformatf("%h", tb_top.sw.posts[i].cpl_time)] = tb_top.sw.posts[i];
+    end
+    lost_count = 0;
+    lost_bytes = 0;
+    lost_largest = 0;
+    lost_earliest = 0;
+    lost_latest = 0;
+    for (int i = first; i < last; i++) begin
+      tb_wire_frame w;
+      tb_wire_frame next;
+      tb_tx_post post;
+      string key;
+      longint lost;
+      longint after_tail;
+      w = tb_top.pcs_tx.frames[i];
+      next = tb_top.pcs_tx.frames[i+1];
+      lost = 8 * (next.start_cycle - w.start_cycle) + next.start_lane - w.start_lane
+           - (w.data.size() + PREAMBLE_BYTES + GAP_BYTES + 3) / 4 * 4;
+      if (lost <= 0) continue;
+      after_tail = next.start_cycle - tail_cycle;
+      if (lost_count == 0) lost_earliest = after_tail;
+      lost_latest = after_tail;
+      lost_count++;
+      lost_bytes += lost;
+      if (lost > lost_largest) lost_largest = lost;
+      key = $sformatf("%h", next.sfd_time);
+      if (by_time.exists(key)) begin
+        post = by_time[key];
+        $display("%s: %0d bytes idle before frame %0d, %0d cycles after the first TAIL write, %s",
+                 name, lost, i + 1, after_tail, $sformatf(
+                 "class %0d, FRAME_LEN %0d, %0d buffers", post.cls, post.frame.size(), post.buffers
+                 ));
+      end else begin
+        $display("%s: %0d bytes idle before frame %0d, %0d cycles after the first TAIL write",
+                 name, lost, i + 1, after_tail);
+      end
+    end
+    if (lost_count != 0 || 8 * cycles > span + THROUGHPUT_EDGE_BYTES) begin
+      fail($sformatf(
+           {"%0d start positions lost after the start-up interval, %0d bytes in all and at most ",
+            "%0d in one, %0d to %0d cycles after the first TAIL write"},
+           lost_count,
+           lost_bytes,
+           lost_largest,
+           lost_earliest,
+           lost_latest
+           ));
+    end else begin
+      $display("%s: no start position lost over %0d frames", name, last - first + 1);
+    end
+  endtask
