@@ -1155,14 +1155,28 @@ The table gives the arithmetic of the streams that the tests measure. It counts 
      - 200 ns to 1 us
      - 0.67 us
      - 12.6
-     - yes
+     - no, see below
    * - 85 % 64-byte inline frames, 15 % random gathered frames as above with one read per descriptor
      - 1.46
      - 257
      - 200 ns to 1 us
      - 0.67 us
      - 11.9
+     - no, see below
+   * - Periods of 15 inline frames of FRAME_LEN 64 and one of FRAME_LEN 1,996 in three buffers aligned to 256 bytes (9 data reads)
+     - 1.05
+     - 233
+     - 200 ns to 1 us
+     - 0.67 us
+     - 9.4
      - yes
+   * - The same at a fixed latency
+     - 1.05
+     - 233
+     - 1 us
+     - 1.07 us
+     - 15.0
+     - no, see below
    * - Random FRAME_LEN 64 to 1,996 in one buffer aligned to 256 bytes
      - 4.77
      - 1,077
@@ -1185,7 +1199,46 @@ The table gives the arithmetic of the streams that the tests measure. It counts 
      - 24.7
      - no, 16.2 Gb/s at most
 
-The figures are computed from the layout of each stream, not measured. A 64-byte frame in a gather buffer needs 1.25 reads for 112 wire bytes (N = 23.4 at 200 ns to 1 us), so send short frames inline.
+The figures are computed from the layout of each stream, not measured, except the line rate of the mixed and periodic rows. These four streams are measured with rings 0 and 1 kept full (24 to 40 frames between HEAD and TAIL, TAIL moved once per 16 frames) by ``make test TEST=tx_mix_70 SEED=n``, and by ``tx_mix_85``, ``tx_mix_periodic`` and ``tx_mix_periodic_1us`` in the same way, at seeds 180 to 189:
+
+.. list-table:: Start positions lost after the start-up interval, seeds 180 to 189
+   :header-rows: 1
+   :widths: 28 14 14 16 12 16
+
+   * - Stream
+     - Seeds with a loss
+     - Positions lost in a seed
+     - Bytes lost in a seed
+     - Largest loss
+     - Rate over the window
+   * - 70 % 64-byte inline frames
+     - 3
+     - 1 to 4
+     - 476 to 1,416
+     - 632
+     - 24.74 to 24.98 Gb/s
+   * - 85 % 64-byte inline frames
+     - 7
+     - 1 to 4
+     - 352 to 2,220
+     - 876
+     - 24.51 to 24.99 Gb/s
+   * - Periods of 15 inline frames and one of 1,996 bytes, 200 ns to 1 us
+     - 0
+     - 0
+     - 0
+     - 0
+     - 25.00 Gb/s
+   * - The same at 1 us
+     - 10
+     - 6 to 9
+     - 4,360 to 12,348
+     - 5,704
+     - 22.97 to 24.25 Gb/s
+
+These streams have an N of at most 16 and still lose start positions, so the rule above does not hold for them. The losses fall 1,580 to 20,372 cycles after the first TAIL write, each before a gathered frame. A class queue holds 16 records, so such a frame is admitted with at most 15 short frames (0.54 us of wire time) ahead of it in its class, while its reads and its drain into the page store take up to 1.39 us at 1 us. The frames of the other class cover the rest only while that class is not waiting for a gathered frame of its own. The rate over the window counts each frame's wire bytes without the rounding of its start to lane 0 or 4, so a stream at line rate shows slightly less than 25 Gb/s.
+
+A 64-byte frame in a gather buffer needs 1.25 reads for 112 wire bytes (N = 23.4 at 200 ns to 1 us), so send short frames inline.
 
 A stream that starts after an idle period first has to fill the read path and the page store. Its start-up interval runs from the TAIL write that makes a ring non-empty to the first frame after which line rate holds. On a stream whose N is at most 16, every frame whose /S/ lies at or after the end of the interval starts at the first start position that the previous frame leaves free. The interval is set by the round trips at the longest latency of 1 us (T_hold = 1.07 us):
 
