@@ -1815,6 +1815,7 @@ module tb_tests
   `include "tb_tests_pool2.svh"
   `include "tb_tests_reset.svh"
   `include "tb_tests_edge.svh"
+  `include "tb_tests_mix.svh"
 
   // ---------------------------------------------------------------------
   // Run and finish
