@@ -349,7 +349,7 @@ interface ul_cfg_if;
       output ev_tx_cpl_ring_full
   );
 
-  modport txbuf(input tx_stop, input tx_clear, input tx_sc);
+  modport txbuf(input tx_stop, input tx_clear);
 
   modport txsched(
       input tx_enable,

@@ -357,15 +357,15 @@ package ul_pkg;
     logic [RING_IDX_W-1:0]  desc_index;
   } tx_frame_t;
 
-  // Head of a class queue as the scheduler sees it
+  // Head of a class queue as the scheduler sees it. The wire length leaves out the SCI, which
+  // the scheduler adds from the SC table of its decision.
   typedef struct packed {
     tx_frame_t             frame;
     logic [WIRE_LEN_W-1:0] wire_len;
-    logic                  include_sci;
-    logic [AN_W-1:0]       an;
   } tx_head_t;
 
-  // Release token, what ul_secy_tx builds the frame from
+  // Release token, what ul_secy_tx builds the frame from. Every SC and SA setting is taken from
+  // the active tables in the decision cycle.
   typedef struct packed {
     logic [CLASS_W-1:0]     class_id;
     logic [TX_SC_W-1:0]     sc;
@@ -374,6 +374,12 @@ package ul_pkg;
     logic                   include_sci;
     logic                   lane4;
     logic [FRAME_LEN_W-1:0] frame_len;
+    logic                   end_station;
+    logic                   scb;
+    logic                   confidentiality;
+    conf_offset_e           offset;
+    logic [63:0]            sci;
+    suite_e                 suite;
   } tx_token_t;
 
   // RX frame record, pushed at verdict commit

@@ -40,14 +40,12 @@ module ul_secy_tx
     logic [FRAME_ID_W-1:0] id;
   } marker_t;
 
-  // The class, the SC enable and its table SecTAG form are not needed here
+  // The class is not needed here
   /* verilator lint_off UNUSEDSIGNAL */
   tx_token_t                      token;
-  tx_sc_t                         sc_entry;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                           release_valid;
   logic         [       SA_W-1:0] sa;
-  tx_sa_t                         sa_entry;
   logic         [           63:0] alloc_pn;
   logic                           pn_alloc;
 
@@ -76,7 +74,6 @@ module ul_secy_tx
 
   // Checker visibility
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                           sa_usable;
   logic                           pins_slot;
   logic                           stream_valid;
   logic                           stream_first;
@@ -99,11 +96,8 @@ module ul_secy_tx
   assign token         = release_bus.token;
   assign release_valid = release_bus.valid;
   assign sa            = {token.sc, token.an};
-  assign sc_entry      = cfg.tx_sc[token.sc];
-  assign sa_entry      = cfg.tx_sa[sa];
   assign pn_alloc      = release_valid && token.macsec;
 
-  assign sa_usable     = sa_entry.in_use && !cfg.tx_sa_exhausted[sa];
   assign pins_slot     = slot_ahead(cfg.rate_10g, pace.phase, TX_LATENCY);
   assign stream_valid  = tx_stream.valid;
   assign stream_first  = tx_stream.first;
@@ -117,7 +111,7 @@ module ul_secy_tx
       .rst_n          (rst_n),
       .alloc          (pn_alloc),
       .alloc_sa       (sa),
-      .alloc_xpn      (suite_is_xpn(sa_entry.suite)),
+      .alloc_xpn      (suite_is_xpn(token.suite)),
       .alloc_pn       (alloc_pn),
       .init           (cfg.tx_pn_init),
       .init_slot      (cfg.pn_init_slot),
@@ -146,8 +140,8 @@ module ul_secy_tx
   assign ks.start              = pn_alloc;
   assign ks.start_ctx          = TX_CTX_W'(next_ctx);
   assign ks.start_slot         = KEY_SLOT_W'(sa);
-  assign ks.start_suite        = sa_entry.suite;
-  assign ks.start_sci          = sc_entry.sci;
+  assign ks.start_suite        = token.suite;
+  assign ks.start_sci          = token.sci;
   assign ks.start_pn           = alloc_pn;
 
   // Describe the released frame
@@ -161,12 +155,12 @@ module ul_secy_tx
     logic [            7:0] short_len;
 
     user_len = token.frame_len - FRAME_LEN_W'(12);
-    unique case (sc_entry.offset)
+    unique case (token.offset)
       OFFSET_30: offset_len = FRAME_LEN_W'(30);
       OFFSET_50: offset_len = FRAME_LEN_W'(50);
       default:   offset_len = '0;
     endcase
-    if (!sc_entry.confidentiality || (offset_len > user_len)) begin
+    if (!token.confidentiality || (offset_len > user_len)) begin
       clear_len = user_len;
     end else begin
       clear_len = offset_len;
@@ -176,11 +170,11 @@ module ul_secy_tx
     cipher_len = user_len - clear_len;
     tci = {
       1'b0,
-      sc_entry.end_station,
+      token.end_station,
       token.include_sci,
-      sc_entry.scb,
-      sc_entry.confidentiality,
-      sc_entry.confidentiality,
+      token.scb,
+      token.confidentiality,
+      token.confidentiality,
       token.an
     };
     short_len = (user_len < FRAME_LEN_W'(48)) ? 8'(user_len) : 8'd0;
@@ -204,14 +198,14 @@ module ul_secy_tx
     end
     new_info.last_word = WORD_INDEX_W'((new_info.out_len - 1'b1) >> 3);
     new_info.sectag = {
-      sc_entry.sci[7:0],
-      sc_entry.sci[15:8],
-      sc_entry.sci[23:16],
-      sc_entry.sci[31:24],
-      sc_entry.sci[39:32],
-      sc_entry.sci[47:40],
-      sc_entry.sci[55:48],
-      sc_entry.sci[63:56],
+      token.sci[7:0],
+      token.sci[15:8],
+      token.sci[23:16],
+      token.sci[31:24],
+      token.sci[39:32],
+      token.sci[47:40],
+      token.sci[55:48],
+      token.sci[63:56],
       alloc_pn[7:0],
       alloc_pn[15:8],
       alloc_pn[23:16],
@@ -422,7 +416,7 @@ module ul_secy_tx
 
   always_ff @(posedge clk) begin
     counted_macsec    <= token.macsec;
-    counted_encrypted <= sc_entry.confidentiality;
+    counted_encrypted <= token.confidentiality;
     counted_sc        <= token.sc;
     counted_an        <= token.an;
     counted_user_len  <= token.frame_len - FRAME_LEN_W'(12);

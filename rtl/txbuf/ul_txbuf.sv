@@ -189,7 +189,6 @@ module ul_txbuf
       .clk       (clk),
       .rst_n     (rst_n),
       .clear     (clear),
-      .tx_sc     (cfg.tx_sc),
       .enq_valid (fr_accept),
       .enq_class (page.fr_class),
       .enq_frame (page.fr),

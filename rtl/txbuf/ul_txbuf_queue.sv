@@ -6,10 +6,9 @@ module ul_txbuf_queue
     parameter int unsigned LINK_W = 18,
     parameter int unsigned CLASS_DEPTH = 16
 ) (
-    input logic   clk,
-    input logic   rst_n,
-    input logic   clear,
-    input tx_sc_t tx_sc[TX_SCS],
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
 
     // Enqueue of a whole record
     input  logic                        enq_valid,
@@ -177,7 +176,7 @@ module ul_txbuf_queue
     end
   end
 
-  // Show heads with the wire length of the active SC table
+  // Show heads with the wire length of the SecTAG without an SCI
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       head_valid <= '0;
@@ -188,14 +187,9 @@ module ul_txbuf_queue
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      logic with_sci;
-      with_sci = cur_frame[c].macsec && tx_sc[cur_frame[c].sc[TX_SC_W-1:0]].include_sci;
-      head[c].frame       <= cur_frame[c];
-      head[c].include_sci <= with_sci;
-      head[c].an          <= tx_sc[cur_frame[c].sc[TX_SC_W-1:0]].encoding_an;
+      head[c].frame <= cur_frame[c];
       if (cur_frame[c].macsec) begin
-        head[c].wire_len <= WIRE_LEN_W'(cur_frame[c].frame_len) +
-            WIRE_LEN_W'(MACSEC_FIXED_BYTES) + (with_sci ? WIRE_LEN_W'(SCI_BYTES) : '0);
+        head[c].wire_len <= WIRE_LEN_W'(cur_frame[c].frame_len) + WIRE_LEN_W'(MACSEC_FIXED_BYTES);
       end else begin
         head[c].wire_len <= WIRE_LEN_W'(cur_frame[c].frame_len) + WIRE_LEN_W'(PLAIN_FIXED_BYTES);
       end

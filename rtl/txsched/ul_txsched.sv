@@ -63,9 +63,9 @@ module ul_txsched
 
   // Gate-list engine and shapers
   logic        [NUM_CLASSES-1:0] gcl_gate_open;
-  logic        [  FLAT_NS_W-1:0] gcl_open_ns    [NUM_CLASSES];
-  logic        [  FLAT_NS_W-1:0] gcl_close_ns   [NUM_CLASSES];
-  logic        [  FLAT_NS_W-1:0] gcl_window_max [NUM_CLASSES];
+  logic        [  FLAT_NS_W-1:0] gcl_open_ns       [NUM_CLASSES];
+  logic        [  FLAT_NS_W-1:0] gcl_close_ns      [NUM_CLASSES];
+  logic        [  FLAT_NS_W-1:0] gcl_window_max    [NUM_CLASSES];
   logic                          gcl_settling;
   logic        [NUM_CLASSES-1:0] cbs_waiting;
   logic        [NUM_CLASSES-1:0] cbs_gate_open;
@@ -82,7 +82,14 @@ module ul_txsched
   logic                          pending_last;
   logic                          adjusting;
 
-  // Stage 1: samples
+  // SC table of this cycle, per SC and per class head
+  logic        [     TX_SCS-1:0] sc_usable;
+  logic        [NUM_CLASSES-1:0] head_no_sa;
+  logic        [NUM_CLASSES-1:0] head_sci;
+  logic        [       AN_W-1:0] head_an           [NUM_CLASSES];
+
+  // Stage 1: samples. Lengths, spans and verdicts that depend on the wire length come in two
+  // forms, plain and with the SCI, so the decision picks one with the SecTAG form of its cycle.
   logic        [NUM_CLASSES-1:0] s1_valid;
   logic        [NUM_CLASSES-1:0] s1_launch;
   logic        [NUM_CLASSES-1:0] s1_qbv;
@@ -90,62 +97,68 @@ module ul_txsched
   logic        [SLEW_LEFT_W-1:0] slew_left_b;
   logic        [SLEW_LEFT_W-1:0] slew_left_c;
   logic        [NUM_CLASSES-1:0] s1_ok;
-  logic        [NUM_CLASSES-1:0] s1_no_sa;
-  logic        [NUM_CLASSES-1:0] s1_sci;
-  logic        [       AN_W-1:0] s1_an          [NUM_CLASSES];
-  logic        [     MPOS_W-1:0] s1_m           [NUM_CLASSES];
-  logic        [      CHUNK_W:0] s1_d0          [NUM_CLASSES];
+  logic        [     MPOS_W-1:0] s1_m              [NUM_CLASSES];
+  logic        [     MPOS_W-1:0] s1_m_sci          [NUM_CLASSES];
+  logic        [      CHUNK_W:0] s1_d0             [NUM_CLASSES];
 
   // Stage 2: middle chunk and span
   logic        [NUM_CLASSES-1:0] s2_valid;
   logic        [NUM_CLASSES-1:0] s2_launch;
   logic        [NUM_CLASSES-1:0] s2_ok;
-  logic        [NUM_CLASSES-1:0] s2_no_sa;
-  logic        [NUM_CLASSES-1:0] s2_sci;
-  logic        [       AN_W-1:0] s2_an          [NUM_CLASSES];
-  logic        [     MPOS_W-1:0] s2_m           [NUM_CLASSES];
-  logic        [      CHUNK_W:0] s2_d1          [NUM_CLASSES];
-  logic        [    CHUNK_W-1:0] s2_d0          [NUM_CLASSES];
-  logic        [    DELTA_W-1:0] s2_span        [NUM_CLASSES];
+  logic        [     MPOS_W-1:0] s2_m              [NUM_CLASSES];
+  logic        [     MPOS_W-1:0] s2_m_sci          [NUM_CLASSES];
+  logic        [      CHUNK_W:0] s2_d1             [NUM_CLASSES];
+  logic        [    CHUNK_W-1:0] s2_d0             [NUM_CLASSES];
+  logic        [    DELTA_W-1:0] s2_span           [NUM_CLASSES];
+  logic        [    DELTA_W-1:0] s2_span_sci       [NUM_CLASSES];
   logic        [NUM_CLASSES-1:0] s2_qbv;
-  logic        [    DELTA_W-1:0] s2_slew_span   [NUM_CLASSES];
+  logic        [    DELTA_W-1:0] s2_slew_span      [NUM_CLASSES];
+  logic        [    DELTA_W-1:0] s2_slew_sci       [NUM_CLASSES];
 
   // Stage 3: differences and bounds
   logic        [NUM_CLASSES-1:0] s3_valid;
   logic        [NUM_CLASSES-1:0] s3_launch;
   logic        [NUM_CLASSES-1:0] s3_ok;
-  logic        [NUM_CLASSES-1:0] s3_no_sa;
-  logic        [NUM_CLASSES-1:0] s3_sci;
-  logic        [       AN_W-1:0] s3_an          [NUM_CLASSES];
-  logic        [     MPOS_W-1:0] s3_m           [NUM_CLASSES];
+  logic        [     MPOS_W-1:0] s3_m              [NUM_CLASSES];
+  logic        [     MPOS_W-1:0] s3_m_sci          [NUM_CLASSES];
   logic        [NUM_CLASSES-1:0] s3_neg;
   logic        [NUM_CLASSES-1:0] s3_big;
-  logic        [    DELTA_W-1:0] s3_delta       [NUM_CLASSES];
-  logic        [    DELTA_W-1:0] s3_key         [NUM_CLASSES];
+  logic        [    DELTA_W-1:0] s3_delta          [NUM_CLASSES];
+  logic        [    DELTA_W-1:0] s3_key            [NUM_CLASSES];
   logic        [NUM_CLASSES-1:0] s3_key_valid;
-  logic        [      DELTA_W:0] s3_thr         [NUM_CLASSES];
+  logic        [      DELTA_W:0] s3_thr            [NUM_CLASSES];
+  logic        [      DELTA_W:0] s3_thr_sci        [NUM_CLASSES];
   logic        [NUM_CLASSES-1:0] s3_qbv;
-  logic        [    DELTA_W-1:0] s3_gate_thr    [NUM_CLASSES];
-  logic        [LENGTH_NS_W-1:0] s3_length_ns   [NUM_CLASSES];
+  logic        [    DELTA_W-1:0] s3_gate_thr       [NUM_CLASSES];
+  logic        [    DELTA_W-1:0] s3_gate_thr_sci   [NUM_CLASSES];
+  logic        [LENGTH_NS_W-1:0] s3_length_ns      [NUM_CLASSES];
+  logic        [LENGTH_NS_W-1:0] s3_length_sci     [NUM_CLASSES];
 
-  // Stage 4: verdicts
+  // Stage 4: verdicts, then the form of the decision cycle
   logic        [NUM_CLASSES-1:0] s4_valid;
   logic        [NUM_CLASSES-1:0] s4_launch;
   logic        [NUM_CLASSES-1:0] s4_ok;
-  logic        [NUM_CLASSES-1:0] s4_no_sa;
-  logic        [NUM_CLASSES-1:0] s4_sci;
-  logic        [       AN_W-1:0] s4_an          [NUM_CLASSES];
-  logic        [     MPOS_W-1:0] s4_m           [NUM_CLASSES];
+  logic        [     MPOS_W-1:0] s4_m_plain        [NUM_CLASSES];
+  logic        [     MPOS_W-1:0] s4_m_sci          [NUM_CLASSES];
   logic        [NUM_CLASSES-1:0] s4_early;
   logic        [NUM_CLASSES-1:0] s4_in4;
   logic        [NUM_CLASSES-1:0] s4_in0;
-  logic        [NUM_CLASSES-1:0] s4_fit;
+  logic        [NUM_CLASSES-1:0] s4_fit_plain;
+  logic        [NUM_CLASSES-1:0] s4_fit_sci;
   logic                          s4_slot;
   logic        [NUM_CLASSES-1:0] s4_qbv;
+  logic        [NUM_CLASSES-1:0] s4_fit4_plain;
+  logic        [NUM_CLASSES-1:0] s4_fit0_plain;
+  logic        [NUM_CLASSES-1:0] s4_too_long_plain;
+  logic        [NUM_CLASSES-1:0] s4_fit4_sci;
+  logic        [NUM_CLASSES-1:0] s4_fit0_sci;
+  logic        [NUM_CLASSES-1:0] s4_too_long_sci;
+  logic                          s4_settle;
+  logic        [     MPOS_W-1:0] s4_m              [NUM_CLASSES];
+  logic        [NUM_CLASSES-1:0] s4_fit;
   logic        [NUM_CLASSES-1:0] s4_gate_fit4;
   logic        [NUM_CLASSES-1:0] s4_gate_fit0;
   logic        [NUM_CLASSES-1:0] s4_too_long;
-  logic                          s4_settle;
 
   // Launch barrier
   logic                          min_valid;
@@ -173,11 +186,18 @@ module ul_txsched
   logic        [NUM_CLASSES-1:0] wait_own_next;
   logic        [NUM_CLASSES-1:0] wait_own_q;
   logic        [NUM_CLASSES-1:0] shaped;
-  tx_status_e                    drop_status    [NUM_CLASSES];
+  tx_status_e                    drop_status       [NUM_CLASSES];
   logic                          pick_send;
   logic                          pick_drop;
   logic        [    CLASS_W-1:0] pick_class;
   logic                          pick_lane4;
+  logic                          pick_sci;
+  logic        [    TX_SC_W-1:0] pick_sc;
+  logic        [       AN_W-1:0] pick_an;
+  // The SC enable and encoding AN are read through the head lookup
+  /* verilator lint_off UNUSEDSIGNAL */
+  tx_sc_t                        pick_sc_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
   tx_status_e                    pick_status;
   // Only the fields a token or a record carries are read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -229,7 +249,8 @@ module ul_txsched
   assign cbs_gate_open = gcl_gate_open | ~cfg.qbv_enable;
 
   always_ff @(posedge clk) begin
-    cbs_rel_bytes <= BYTES_W'(heads.head[pick_class].wire_len);
+    cbs_rel_bytes <= BYTES_W'(heads.head[pick_class].wire_len) +
+        (pick_sci ? BYTES_W'(SCI_BYTES) : BYTES_W'(0));
   end
 
   assign cbs_rel_valid = release_bus.valid;
@@ -333,18 +354,11 @@ module ul_txsched
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      logic [       TX_SC_W-1:0] sc;
-      logic [$clog2(TX_SAS)-1:0] slot;
-      sc   = heads.head[c].frame.sc[TX_SC_W-1:0];
-      slot = {sc, heads.head[c].an};
       s1_launch[c] <= cfg.launch_enable[c] && heads.head[c].frame.launch;
       s1_qbv[c] <= cfg.qbv_enable[c];
       s1_ok[c] <= (heads.head[c].frame.status == TX_ST_OK);
-      s1_no_sa[c]  <= heads.head[c].frame.macsec &&
-          (!cfg.tx_sc[sc].enable || !cfg.tx_sa[slot].in_use || cfg.tx_sa_exhausted[slot]);
-      s1_sci[c] <= heads.head[c].include_sci;
-      s1_an[c] <= heads.head[c].an;
       s1_m[c] <= MPOS_W'((heads.head[c].wire_len + WIRE_LEN_W'(3)) >> 2);
+      s1_m_sci[c] <= MPOS_W'((heads.head[c].wire_len + WIRE_LEN_W'(SCI_BYTES + 3)) >> 2);
       s1_d0[c] <= chunk_difference(heads.head[c].frame.launch_time.frac, slot_frac, 1'b0);
     end
   end
@@ -378,19 +392,20 @@ module ul_txsched
       s2_launch[c] <= s1_launch[c];
       s2_qbv[c] <= s1_qbv[c];
       s2_slew_span[c] <= DELTA_W'(slew_allowance(s1_m[c], slew_left_c, rate_10g_q)) << FRAC_W;
+      s2_slew_sci[c] <= DELTA_W'(slew_allowance(s1_m_sci[c], slew_left_c, rate_10g_q)) << FRAC_W;
       s2_ok[c] <= s1_ok[c];
-      s2_no_sa[c] <= s1_no_sa[c];
-      s2_sci[c] <= s1_sci[c];
-      s2_an[c] <= s1_an[c];
       s2_m[c] <= s1_m[c];
+      s2_m_sci[c] <= s1_m_sci[c];
       s2_d0[c] <= s1_d0[c][CHUNK_W-1:0];
       s2_d1[c] <= chunk_difference(
           heads.head[c].frame.launch_time.ns[CHUNK_W-1:0], slot_ns_low, s1_d0[c][CHUNK_W]
       );
       if (rate_10g_q) begin
         s2_span[c] <= DELTA_W'(s1_m[c] * DELTA_W'(SPAN_10G) + DELTA_W'(SPAN_10G_BASE));
+        s2_span_sci[c] <= DELTA_W'(s1_m_sci[c] * DELTA_W'(SPAN_10G) + DELTA_W'(SPAN_10G_BASE));
       end else begin
         s2_span[c] <= DELTA_W'(s1_m[c] * DELTA_W'(SPAN_25G));
+        s2_span_sci[c] <= DELTA_W'(s1_m_sci[c] * DELTA_W'(SPAN_25G));
       end
     end
   end
@@ -416,25 +431,27 @@ module ul_txsched
       neg = d2[CHUNK_W];
       big = !neg && ((d2[CHUNK_W-1:0] != '0) || (s2_d1[c][CHUNK_W-1:DELTA_NS_W] != '0));
       s3_launch[c] <= s2_launch[c];
-      s3_ok[c]     <= s2_ok[c];
-      s3_no_sa[c]  <= s2_no_sa[c];
-      s3_sci[c]    <= s2_sci[c];
-      s3_an[c]     <= s2_an[c];
-      s3_m[c]      <= s2_m[c];
-      s3_neg[c]    <= neg;
-      s3_big[c]    <= big;
-      s3_delta[c]  <= {s2_d1[c][DELTA_NS_W-1:0], s2_d0[c]};
-      s3_key[c]    <= neg ? '0 : (big ? '1 : {s2_d1[c][DELTA_NS_W-1:0], s2_d0[c]});
-      s3_thr[c]    <= (DELTA_W + 1)'(slot_mid_early) + (DELTA_W + 1)'(s2_span[c] + s2_slew_span[c]);
+      s3_ok[c] <= s2_ok[c];
+      s3_m[c] <= s2_m[c];
+      s3_m_sci[c] <= s2_m_sci[c];
+      s3_neg[c] <= neg;
+      s3_big[c] <= big;
+      s3_delta[c] <= {s2_d1[c][DELTA_NS_W-1:0], s2_d0[c]};
+      s3_key[c] <= neg ? '0 : (big ? '1 : {s2_d1[c][DELTA_NS_W-1:0], s2_d0[c]});
+      s3_thr[c] <= (DELTA_W + 1)'(slot_mid_early) + (DELTA_W + 1)'(s2_span[c] + s2_slew_span[c]);
+      s3_thr_sci[c] <= (DELTA_W + 1)'(slot_mid_early) +
+          (DELTA_W + 1)'(s2_span_sci[c] + s2_slew_sci[c]);
     end
   end
 
   // Gate threshold and frame length in ns
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      s3_qbv[c]       <= s2_qbv[c];
-      s3_gate_thr[c]  <= s2_span[c] + s2_slew_span[c] + SLOT_BIAS;
-      s3_length_ns[c] <= s2_span[c][DELTA_W-1:FRAC_W];
+      s3_qbv[c]          <= s2_qbv[c];
+      s3_gate_thr[c]     <= s2_span[c] + s2_slew_span[c] + SLOT_BIAS;
+      s3_gate_thr_sci[c] <= s2_span_sci[c] + s2_slew_sci[c] + SLOT_BIAS;
+      s3_length_ns[c]    <= s2_span[c][DELTA_W-1:FRAC_W];
+      s3_length_sci[c]   <= s2_span_sci[c][DELTA_W-1:FRAC_W];
     end
   end
 
@@ -445,29 +462,34 @@ module ul_txsched
       .LENGTH_NS_W(LENGTH_NS_W),
       .SLOT_BIAS  (SLOT_BIAS)
   ) u_gate (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear      (cfg.tx_clear),
-      .rate_10g   (rate_10g_q),
-      .gate_open  (gcl_gate_open),
-      .open_ns    (gcl_open_ns),
-      .close_ns   (gcl_close_ns),
-      .window_max (gcl_window_max),
-      .settling   (gcl_settling),
-      .ahead_ns   (time_bus.ahead_flat.ns),
-      .slot_frac  (slot_frac),
-      .slot_ns_low(slot_ns_low[DELTA_NS_W+1:0]),
-      .threshold  (s3_gate_thr),
-      .length_ns  (s3_length_ns),
-      .off_start4 (off_start4),
-      .fit4       (s4_gate_fit4),
-      .fit0       (s4_gate_fit0),
-      .too_long   (s4_too_long),
-      .settle     (s4_settle)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (cfg.tx_clear),
+      .rate_10g     (rate_10g_q),
+      .gate_open    (gcl_gate_open),
+      .open_ns      (gcl_open_ns),
+      .close_ns     (gcl_close_ns),
+      .window_max   (gcl_window_max),
+      .settling     (gcl_settling),
+      .ahead_ns     (time_bus.ahead_flat.ns),
+      .slot_frac    (slot_frac),
+      .slot_ns_low  (slot_ns_low[DELTA_NS_W+1:0]),
+      .threshold    (s3_gate_thr),
+      .length_ns    (s3_length_ns),
+      .threshold_sci(s3_gate_thr_sci),
+      .length_ns_sci(s3_length_sci),
+      .off_start4   (off_start4),
+      .fit4         (s4_fit4_plain),
+      .fit0         (s4_fit0_plain),
+      .too_long     (s4_too_long_plain),
+      .fit4_sci     (s4_fit4_sci),
+      .fit0_sci     (s4_fit0_sci),
+      .too_long_sci (s4_too_long_sci),
+      .settle       (s4_settle)
   );
 
-  // Launch heads that take part in the barrier
-  assign s3_key_valid = s3_valid & s3_launch & s3_ok & ~s3_no_sa;
+  // Launch heads that take part in the barrier, with a usable SA in this cycle
+  assign s3_key_valid = s3_valid & s3_launch & s3_ok & ~head_no_sa;
 
   ul_txsched_minsel #(
       .KEY_W(DELTA_W)
@@ -514,17 +536,16 @@ module ul_txsched
     for (int c = 0; c < NUM_CLASSES; c++) begin
       logic near;
       near = !s3_neg[c] && !s3_big[c];
-      s4_launch[c] <= s3_launch[c];
-      s4_qbv[c]    <= s3_qbv[c];
-      s4_ok[c]     <= s3_ok[c];
-      s4_no_sa[c]  <= s3_no_sa[c];
-      s4_sci[c]    <= s3_sci[c];
-      s4_an[c]     <= s3_an[c];
-      s4_m[c]      <= s3_m[c];
-      s4_early[c]  <= s3_neg[c] || (near && (s3_delta[c] < off_lo));
-      s4_in4[c]    <= near && (s3_delta[c] >= off_lo) && (s3_delta[c] < off_mid);
-      s4_in0[c]    <= near && (s3_delta[c] >= off_mid) && (s3_delta[c] < off_hi);
-      s4_fit[c]    <= barrier_ready && ((DELTA_W + 1)'(barrier) >= s3_thr[c]);
+      s4_launch[c]    <= s3_launch[c];
+      s4_qbv[c]       <= s3_qbv[c];
+      s4_ok[c]        <= s3_ok[c];
+      s4_m_plain[c]   <= s3_m[c];
+      s4_m_sci[c]     <= s3_m_sci[c];
+      s4_early[c]     <= s3_neg[c] || (near && (s3_delta[c] < off_lo));
+      s4_in4[c]       <= near && (s3_delta[c] >= off_lo) && (s3_delta[c] < off_mid);
+      s4_in0[c]       <= near && (s3_delta[c] >= off_mid) && (s3_delta[c] < off_hi);
+      s4_fit_plain[c] <= barrier_ready && ((DELTA_W + 1)'(barrier) >= s3_thr[c]);
+      s4_fit_sci[c]   <= barrier_ready && ((DELTA_W + 1)'(barrier) >= s3_thr_sci[c]);
     end
   end
 
@@ -539,7 +560,38 @@ module ul_txsched
     end
   end
 
-  assign paused     = adjusting || sweep_hold;
+  assign paused = adjusting || sweep_hold;
+
+  // Look up the SC and SA of every head in the active tables of this cycle. The decision and the
+  // token take every setting from here, so a commit applies whole to the frames decided after it.
+  always_comb begin
+    for (int s = 0; s < TX_SCS; s++) begin
+      logic [$clog2(TX_SAS)-1:0] slot;
+      slot = {TX_SC_W'(s), cfg.tx_sc[s].encoding_an};
+      sc_usable[s] = cfg.tx_sc[s].enable && cfg.tx_sa[slot].in_use && !cfg.tx_sa_exhausted[slot];
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      logic [TX_SC_W-1:0] sc;
+      sc            = heads.head[c].frame.sc[TX_SC_W-1:0];
+      head_no_sa[c] = heads.head[c].frame.macsec && !sc_usable[sc];
+      head_sci[c]   = heads.head[c].frame.macsec && cfg.tx_sc[sc].include_sci;
+      head_an[c]    = cfg.tx_sc[sc].encoding_an;
+    end
+  end
+
+  // Pick the verdicts of the SecTAG form
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      s4_m[c]         = head_sci[c] ? s4_m_sci[c] : s4_m_plain[c];
+      s4_fit[c]       = head_sci[c] ? s4_fit_sci[c] : s4_fit_plain[c];
+      s4_gate_fit4[c] = head_sci[c] ? s4_fit4_sci[c] : s4_fit4_plain[c];
+      s4_gate_fit0[c] = head_sci[c] ? s4_fit0_sci[c] : s4_fit0_plain[c];
+      s4_too_long[c]  = head_sci[c] ? s4_too_long_sci[c] : s4_too_long_plain[c];
+    end
+  end
 
   // Wire occupancy in positions from the lane-4 position of the slot
   assign free4      = (remaining <= 0);
@@ -557,7 +609,7 @@ module ul_txsched
       logic gated4;
       logic gated0;
       logic too_long;
-      good = s4_ok[c] && !s4_no_sa[c];
+      good = s4_ok[c] && !head_no_sa[c];
       too_long = s4_qbv[c] && s4_too_long[c];
       judged = good && !too_long;
       usable = judged && s4_slot;
@@ -579,7 +631,7 @@ module ul_txsched
       waits_own[c] = !s4_launch[c] && (!cbs_allow[c] || (gated4 && gated0));
       if (!s4_ok[c]) begin
         drop_status[c] = heads.head[c].frame.status;
-      end else if (s4_no_sa[c]) begin
+      end else if (head_no_sa[c]) begin
         drop_status[c] = TX_ST_NO_SA;
       end else if (too_long) begin
         drop_status[c] = TX_ST_TOO_LONG;
@@ -617,7 +669,11 @@ module ul_txsched
   end
 
   always_comb begin
-    pick_frame = heads.head[pick_class].frame;
+    pick_frame    = heads.head[pick_class].frame;
+    pick_sci      = head_sci[pick_class];
+    pick_an       = head_an[pick_class];
+    pick_sc       = pick_frame.sc[TX_SC_W-1:0];
+    pick_sc_entry = cfg.tx_sc[pick_sc];
     if (pick_send) begin
       pick_status = TX_ST_OK;
     end else begin
@@ -627,7 +683,7 @@ module ul_txsched
     pick_rec.status     = 8'(pick_status);
     pick_rec.ring       = 8'(pick_class);
     pick_rec.sc         = pick_frame.sc;
-    pick_rec.an         = 8'(s4_an[pick_class]);
+    pick_rec.an         = 8'(pick_an);
     pick_rec.desc_index = pick_frame.desc_index;
     pick_rec.cookie     = pick_frame.cookie;
   end
@@ -695,21 +751,27 @@ module ul_txsched
       pn_wait           <= 1'b0;
       pn_index          <= '0;
     end else begin
-      heads.cmd_valid               <= pick_send || pick_drop;
-      heads.cmd_class               <= pick_class;
-      heads.cmd_release             <= pick_send;
-      heads.cmd_lane4               <= pick_send && pick_lane4;
-      release_bus.valid             <= pick_send;
-      release_bus.token.class_id    <= pick_class;
-      release_bus.token.sc          <= pick_frame.sc[TX_SC_W-1:0];
-      release_bus.token.an          <= s4_an[pick_class];
-      release_bus.token.macsec      <= pick_frame.macsec;
-      release_bus.token.include_sci <= s4_sci[pick_class];
-      release_bus.token.lane4       <= pick_lane4;
-      release_bus.token.frame_len   <= pick_frame.frame_len;
-      cmd_cpl_index                 <= cpl_index;
-      pn_wait                       <= release_bus.valid;
-      pn_index                      <= cmd_cpl_index;
+      heads.cmd_valid                   <= pick_send || pick_drop;
+      heads.cmd_class                   <= pick_class;
+      heads.cmd_release                 <= pick_send;
+      heads.cmd_lane4                   <= pick_send && pick_lane4;
+      release_bus.valid                 <= pick_send;
+      release_bus.token.class_id        <= pick_class;
+      release_bus.token.sc              <= pick_sc;
+      release_bus.token.an              <= pick_an;
+      release_bus.token.macsec          <= pick_frame.macsec;
+      release_bus.token.include_sci     <= pick_sci;
+      release_bus.token.lane4           <= pick_lane4;
+      release_bus.token.frame_len       <= pick_frame.frame_len;
+      release_bus.token.end_station     <= pick_sc_entry.end_station;
+      release_bus.token.scb             <= pick_sc_entry.scb;
+      release_bus.token.confidentiality <= pick_sc_entry.confidentiality;
+      release_bus.token.offset          <= pick_sc_entry.offset;
+      release_bus.token.sci             <= pick_sc_entry.sci;
+      release_bus.token.suite           <= cfg.tx_sa[{pick_sc, pick_an}].suite;
+      cmd_cpl_index                     <= cpl_index;
+      pn_wait                           <= release_bus.valid;
+      pn_index                          <= cmd_cpl_index;
     end
   end
 

@@ -25,16 +25,21 @@ module ul_txsched_gate
     input logic [    FRAC_W-1:0] slot_frac,
     input logic [DELTA_NS_W+1:0] slot_ns_low,
 
-    // Frame end above the biased slot time, the frame length in ns, and the /S/ time of the
-    // lane-4 position above the biased slot time, in stage 3
-    input logic [    DELTA_W-1:0] threshold [NUM_CLASSES],
-    input logic [LENGTH_NS_W-1:0] length_ns [NUM_CLASSES],
+    // Frame end above the biased slot time, the frame length in ns, each without and with the
+    // SCI, and the /S/ time of the lane-4 position above the biased slot time, in stage 3
+    input logic [    DELTA_W-1:0] threshold    [NUM_CLASSES],
+    input logic [LENGTH_NS_W-1:0] length_ns    [NUM_CLASSES],
+    input logic [    DELTA_W-1:0] threshold_sci[NUM_CLASSES],
+    input logic [LENGTH_NS_W-1:0] length_ns_sci[NUM_CLASSES],
     input logic [    DELTA_W-1:0] off_start4,
 
-    // Verdicts in stage 4 for the lane-4 and the lane-0 position
+    // Verdicts in stage 4 for the lane-4 and the lane-0 position, in both forms
     output logic [NUM_CLASSES-1:0] fit4,
     output logic [NUM_CLASSES-1:0] fit0,
     output logic [NUM_CLASSES-1:0] too_long,
+    output logic [NUM_CLASSES-1:0] fit4_sci,
+    output logic [NUM_CLASSES-1:0] fit0_sci,
+    output logic [NUM_CLASSES-1:0] too_long_sci,
     output logic                   settle
 );
 
@@ -66,41 +71,42 @@ module ul_txsched_gate
 
   // Stage a: split differences of the close and time ahead, and of time ahead and the opening
   logic    [NUM_CLASSES-1:0] open_a;
-  logic    [       HALF_W:0] high_a         [NUM_CLASSES];
-  logic    [       HALF_W:0] low_a          [NUM_CLASSES];
-  logic    [    CLOSE_W-1:0] close_a        [NUM_CLASSES];
-  logic    [       HALF_W:0] open_high_a    [NUM_CLASSES];
-  logic    [       HALF_W:0] open_low_a     [NUM_CLASSES];
-  logic    [       HALF_W:0] late_high_a    [NUM_CLASSES];
-  logic    [       HALF_W:0] late_low_a     [NUM_CLASSES];
-  logic    [    CLOSE_W-1:0] opening_a      [NUM_CLASSES];
+  logic    [       HALF_W:0] high_a          [NUM_CLASSES];
+  logic    [       HALF_W:0] low_a           [NUM_CLASSES];
+  logic    [    CLOSE_W-1:0] close_a         [NUM_CLASSES];
+  logic    [       HALF_W:0] open_high_a     [NUM_CLASSES];
+  logic    [       HALF_W:0] open_low_a      [NUM_CLASSES];
+  logic    [       HALF_W:0] late_high_a     [NUM_CLASSES];
+  logic    [       HALF_W:0] late_low_a      [NUM_CLASSES];
+  logic    [    CLOSE_W-1:0] opening_a       [NUM_CLASSES];
 
   // Stage b and the wait stages
-  sample_t                   sample_b       [NUM_CLASSES];
-  sample_t                   sample_wait    [WAIT_STAGES] [NUM_CLASSES];
+  sample_t                   sample_b        [NUM_CLASSES];
+  sample_t                   sample_wait     [WAIT_STAGES] [NUM_CLASSES];
 
   // Stages 1 to 4 against the slot
-  sample_t                   sample_1       [NUM_CLASSES];
+  sample_t                   sample_1        [NUM_CLASSES];
   logic    [     FRAC_W-1:0] frac_1;
   logic                      borrow_1;
-  sample_t                   sample_2       [NUM_CLASSES];
+  sample_t                   sample_2        [NUM_CLASSES];
   logic    [     FRAC_W-1:0] frac_2;
-  logic    [    CLOSE_W-1:0] ns_2           [NUM_CLASSES];
-  logic    [    CLOSE_W-1:0] open_ns_2      [NUM_CLASSES];
+  logic    [    CLOSE_W-1:0] ns_2            [NUM_CLASSES];
+  logic    [    CLOSE_W-1:0] open_ns_2       [NUM_CLASSES];
   logic    [NUM_CLASSES-1:0] ready_3;
   logic    [NUM_CLASSES-1:0] neg_3;
   logic    [NUM_CLASSES-1:0] big_3;
-  logic    [    DELTA_W-1:0] delta_3        [NUM_CLASSES];
+  logic    [    DELTA_W-1:0] delta_3         [NUM_CLASSES];
   logic    [NUM_CLASSES-1:0] open_before_3;
   logic    [NUM_CLASSES-1:0] open_after_3;
-  logic    [    DELTA_W-1:0] open_delta_3   [NUM_CLASSES];
+  logic    [    DELTA_W-1:0] open_delta_3    [NUM_CLASSES];
   logic    [NUM_CLASSES-1:0] close_fit_4;
+  logic    [NUM_CLASSES-1:0] close_fit_sci_4;
   logic    [NUM_CLASSES-1:0] open4_4;
   logic    [NUM_CLASSES-1:0] open0_4;
 
   // Longest windows
   logic    [NUM_CLASSES-1:0] window_short;
-  logic    [   WINDOW_W-1:0] window_low     [NUM_CLASSES];
+  logic    [   WINDOW_W-1:0] window_low      [NUM_CLASSES];
 
   // Settling seen in any stage
   logic    [            8:0] settle_history;
@@ -251,22 +257,30 @@ module ul_txsched_gate
   // lane-0 /S/ is the slot time itself.
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      close_fit_4 <= '0;
-      open4_4     <= '0;
-      open0_4     <= '0;
-      too_long    <= '0;
+      close_fit_4     <= '0;
+      close_fit_sci_4 <= '0;
+      open4_4         <= '0;
+      open0_4         <= '0;
+      too_long        <= '0;
+      too_long_sci    <= '0;
     end else begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         close_fit_4[c] <= ready_3[c] && !neg_3[c] && (big_3[c] || delta_3[c] >= threshold[c]);
+        close_fit_sci_4[c] <= ready_3[c] && !neg_3[c] &&
+            (big_3[c] || delta_3[c] >= threshold_sci[c]);
         open4_4[c] <= open_before_3[c] || (!open_after_3[c] && open_delta_3[c] <= off_start4);
         open0_4[c] <= open_before_3[c] || (!open_after_3[c] && open_delta_3[c] <= SLOT_BIAS);
         too_long[c] <= window_short[c] && (window_low[c] < WINDOW_W'(length_ns[c]) + margin);
+        too_long_sci[c] <= window_short[c] &&
+            (window_low[c] < WINDOW_W'(length_ns_sci[c]) + margin);
       end
     end
   end
 
-  assign fit4 = close_fit_4 & open4_4;
-  assign fit0 = close_fit_4 & open0_4;
+  assign fit4     = close_fit_4 & open4_4;
+  assign fit0     = close_fit_4 & open0_4;
+  assign fit4_sci = close_fit_sci_4 & open4_4;
+  assign fit0_sci = close_fit_sci_4 & open0_4;
 
   // Hold Qbv decisions while any sample in flight was taken during settling
   always_ff @(posedge clk) begin

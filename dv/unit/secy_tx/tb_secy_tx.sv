@@ -143,6 +143,8 @@ module tb_secy_tx;
   } frame_t;
 
   frame_t                      frames               [MAX_FRAMES];
+  tx_sc_t                      sc_loaded            [    TX_SCS];
+  bit                          scramble = 1'b0;
   int                          frame_count = 0;
   int                          frames_done = 0;
   int                          timestamps_done = 0;
@@ -231,7 +233,7 @@ module tb_secy_tx;
     wire_bytes = token.frame_len + FCS_BYTES;
     if (token.macsec) begin
       wire_bytes += SECTAG_BYTES + ICV_BYTES + (token.include_sci ? SCI_BYTES : 0);
-      if (cfg.tx_sc[token.sc].confidentiality) begin
+      if (token.confidentiality) begin
         counter_model[sa_row+CNT_OUT_PKTS_ENCRYPTED]++;
         counter_model[sc_row+CNT_OUT_OCTETS_ENCRYPTED] += token.frame_len - 12;
       end else begin
@@ -301,6 +303,26 @@ module tb_secy_tx;
   endtask
 
   always @(negedge clk) begin
+    // Show the settings of each token in the table of the cycle before its release, as the
+    // scheduler would have decided it, and garble the table from the release on
+    if (scramble && token_at.exists(cycle) && token_at[cycle].macsec) begin
+      tx_token_t token;
+      token = token_at[cycle];
+      cfg.tx_sc[token.sc] = tx_sc_t'($bits(tx_sc_t)'({$urandom, $urandom, $urandom}));
+      cfg.tx_sc[token.sc].enable = 1'b1;
+      if (cfg.tx_sc[token.sc].offset == conf_offset_e'(2'd3)) begin
+        cfg.tx_sc[token.sc].offset = OFFSET_30;
+      end
+      cfg.tx_sa[{token.sc, token.an}].suite = suite_e'(~token.suite);
+    end
+    if (token_at.exists(cycle + 1) && token_at[cycle+1].macsec) begin
+      tx_token_t token;
+      token = token_at[cycle+1];
+      cfg.tx_sc[token.sc] = sc_loaded[token.sc];
+      cfg.tx_sc[token.sc].encoding_an = token.an;
+      cfg.tx_sc[token.sc].include_sci = token.include_sci;
+      cfg.tx_sa[{token.sc, token.an}].suite = token.suite;
+    end
     if (token_at.exists(cycle)) begin
       release_bus.valid <= 1'b1;
       release_bus.token <= token_at[cycle];
@@ -404,6 +426,7 @@ module tb_secy_tx;
         cfg.tx_sc[number].confidentiality = conf[0];
         cfg.tx_sc[number].offset          = conf_offset_e'(offset);
         cfg.tx_sc[number].sci             = sci;
+        sc_loaded[number]                 = cfg.tx_sc[number];
       end else if (keyword == "sa" || keyword == "resa") begin
         int slot, suite;
         logic [255:0] key;
@@ -539,6 +562,12 @@ module tb_secy_tx;
       token.include_sci       = f.include_sci[0];
       token.lane4             = f.lane4[0];
       token.frame_len         = FRAME_LEN_W'(f.length);
+      token.end_station       = sc_loaded[f.sc].end_station;
+      token.scb               = sc_loaded[f.sc].scb;
+      token.confidentiality   = sc_loaded[f.sc].confidentiality;
+      token.offset            = sc_loaded[f.sc].offset;
+      token.sci               = sc_loaded[f.sc].sci;
+      token.suite             = suites[4*f.sc+f.an];
       token_at[at]            = token;
       count_release(token);
       lines = (f.length + LINE_BYTES - 1) / LINE_BYTES;
@@ -783,6 +812,7 @@ module tb_secy_tx;
       end
     end
     void'($value$plusargs("near_second=%d", near_second));
+    void'($value$plusargs("scramble=%d", scramble));
     now.sec           = 48'd7;
     now.ns            = START_NS;
     now.frac          = $urandom;
@@ -796,7 +826,10 @@ module tb_secy_tx;
     cfg.pn_init_slot  = '0;
     cfg.pn_init_value = '0;
     cfg.pn_rd_slot    = '0;
-    for (int i = 0; i < TX_SCS; i++) cfg.tx_sc[i] = '0;
+    for (int i = 0; i < TX_SCS; i++) begin
+      cfg.tx_sc[i] = '0;
+      sc_loaded[i] = '0;
+    end
     cfg.sweep_busy   = 1'b1;
     cfg.cnt_tx_rd_en = 1'b0;
     cfg.cnt_rd_addr  = '0;

@@ -12,6 +12,7 @@ module tb_txsched;
   localparam int unsigned REFILL_CYCLES = 2;
   localparam int unsigned SFD_REPORT_DELAY = 1;
   localparam int unsigned HISTORY = 1 << 20;
+  localparam int unsigned TABLE_HISTORY = 64;
   localparam int EXPECT_ANY = -1;
   localparam int EXPECT_SENT_OR_LATE = -2;
   localparam int EXPECT_SENT_OR_GATE = -3;
@@ -128,46 +129,56 @@ module tb_txsched;
 
   logic                        engine_forced;
   logic                        gate_model_on;
-  logic      [NUM_CLASSES-1:0] admin_gates       [GCL_ENTRIES];
-  logic      [           31:0] admin_interval    [GCL_ENTRIES];
+  logic      [NUM_CLASSES-1:0] admin_gates        [  GCL_ENTRIES];
+  logic      [           31:0] admin_interval     [  GCL_ENTRIES];
   int                          engine_lag;
   longint                      gate_base;
   longint                      gate_cycle;
-  longint                      win_open          [NUM_CLASSES];
-  longint                      win_close         [NUM_CLASSES];
+  longint                      win_open           [  NUM_CLASSES];
+  longint                      win_close          [  NUM_CLASSES];
   logic      [NUM_CLASSES-1:0] win_always;
   int                          settle_from;
   int                          settle_to;
   logic      [NUM_CLASSES-1:0] engine_open;
-  logic      [  FLAT_NS_W-1:0] engine_opening    [NUM_CLASSES];
-  logic      [  FLAT_NS_W-1:0] engine_close      [NUM_CLASSES];
-  logic      [  FLAT_NS_W-1:0] engine_window     [NUM_CLASSES];
+  logic      [  FLAT_NS_W-1:0] engine_opening     [  NUM_CLASSES];
+  logic      [  FLAT_NS_W-1:0] engine_close       [  NUM_CLASSES];
+  logic      [  FLAT_NS_W-1:0] engine_window      [  NUM_CLASSES];
   logic                        engine_settling;
-  mode_t                       mode_hist         [    HISTORY];
+  mode_t                       mode_hist          [      HISTORY];
   int                          gate_checked;
-  int                          end_id            [          $];
-  int                          end_word          [          $];
-  int                          end_lanes         [          $];
-  longint                      end_finish        [          $];
+  int                          end_id             [            $];
+  int                          end_word           [            $];
+  int                          end_lanes          [            $];
+  longint                      end_finish         [            $];
   int                          count_gate;
   int                          count_too_long;
   logic                        exact_lead;
   logic                        slew_used;
 
   // Head model
-  tb_frame_t                   queue             [NUM_CLASSES] [$];
-  int                          refill_wait       [NUM_CLASSES];
-  logic                        sci_hist          [    HISTORY];
-  int                          sci_watch_sc;
+  tb_frame_t                   queue              [  NUM_CLASSES] [     $];
+  int                          refill_wait        [  NUM_CLASSES];
+  tx_sc_t                      sc_hist            [TABLE_HISTORY] [TX_SCS];
+  tx_sa_t                      sa_hist            [TABLE_HISTORY] [TX_SAS];
+  logic      [     TX_SAS-1:0] exhausted_hist     [TABLE_HISTORY];
+
+  // Table change at a chosen cycle, and the last release seen
+  int                          change_cycle;
+  int                          change_sc;
+  tx_sc_t                      change_sc_entry;
+  int                          change_sa;
+  tx_sa_t                      change_sa_entry;
+  int                          last_release_cycle;
+  tx_token_t                   last_token;
 
   // Completion expectations
-  tb_cpl_t                     expected          [          $];
+  tb_cpl_t                     expected           [            $];
   int                          pn_pending;
   tb_cpl_t                     pn_rec;
-  logic      [           63:0] pn_counter        [     TX_SAS];
-  int                          ts_due            [          $];
-  ptp_time_t                   ts_value          [          $];
-  int                          sent_waiting_ts   [          $];
+  logic      [           63:0] pn_counter         [       TX_SAS];
+  int                          ts_due             [            $];
+  ptp_time_t                   ts_value           [            $];
+  int                          sent_waiting_ts    [            $];
 
   // Results
   int                          frames_total;
@@ -562,7 +573,7 @@ module tb_txsched;
     pace.word_en <= phase_valid(next);
   endtask
 
-  // Show heads as ul_txbuf would, wire length from the SC table of this cycle
+  // Show heads as ul_txbuf would, wire length without the SCI
   task automatic drive_heads();
     logic [NUM_CLASSES-1:0] shown;
     shown = '0;
@@ -571,18 +582,30 @@ module tb_txsched;
         refill_wait[c]--;
       end else if (queue[c].size() > 0) begin
         tx_head_t head;
-        tx_sc_t   sc_entry;
-        shown[c]         = 1'b1;
-        head.frame       = queue[c][0].frame;
-        sc_entry         = cfg.tx_sc[head.frame.sc[TX_SC_W-1:0]];
-        head.include_sci = head.frame.macsec && sc_entry.include_sci;
-        head.an          = sc_entry.encoding_an;
-        head.wire_len    = WIRE_LEN_W'(wire_bytes(head.frame, head.include_sci));
+        shown[c]      = 1'b1;
+        head.frame    = queue[c][0].frame;
+        head.wire_len = WIRE_LEN_W'(wire_bytes(head.frame, 1'b0));
         heads.head[c] <= head;
       end
     end
     heads.head_valid <= shown;
-    sci_hist[(cycle+1)%HISTORY] = cfg.tx_sc[sci_watch_sc].include_sci;
+  endtask
+
+  // Apply a table change so that it is first seen in change_cycle
+  task automatic apply_table_change();
+    if (cycle + 1 == change_cycle) begin
+      cfg.tx_sc[change_sc] <= change_sc_entry;
+      if (change_sa >= 0) begin
+        cfg.tx_sa[change_sa] <= change_sa_entry;
+      end
+    end
+  endtask
+
+  // Keep the SC and SA tables of the cycle that ends at this edge
+  task automatic note_tables();
+    sc_hist[cycle%TABLE_HISTORY] = cfg.tx_sc;
+    sa_hist[cycle%TABLE_HISTORY] = cfg.tx_sa;
+    exhausted_hist[cycle%TABLE_HISTORY] = cfg.tx_sa_exhausted;
   endtask
 
   // SFD time of a position, by word cycle and start lane
@@ -636,8 +659,10 @@ module tb_txsched;
     flat_t     launch;
     longint    error_units;
     tb_cpl_t   rec;
-    token     = release_bus.token;
-    sfd_cycle = cycle + int'(TX_LATENCY);
+    token              = release_bus.token;
+    sfd_cycle          = cycle + int'(TX_LATENCY);
+    last_release_cycle = cycle;
+    last_token         = token;
     if (!phase_valid(sfd_cycle)) begin
       $error("release in cycle %0d puts the SFD word on an idle 10G cycle", cycle);
       errors++;
@@ -656,15 +681,24 @@ module tb_txsched;
     last_end_ahead = word_cycle((wire_end_byte - 1) / 8) - int'(AHEAD_CYCLES) + 3;
     check_gate_bytes(rec, token.lane4, sfd_cycle, start_byte, wire_end_byte);
 
-    // Check the form against the table the head was shown with during the decision
-    if (rec.frame.macsec && rec.frame.sc == sci_watch_sc) begin
-      logic seen;
-      seen = 1'b0;
-      for (int back = 0; back <= int'(SCHED_DEPTH); back++) begin
-        seen = seen || (token.include_sci == sci_hist[(cycle-back)%HISTORY]);
+    // Every SC and SA setting of the token is the one of the decision cycle
+    if (rec.frame.macsec) begin
+      tx_sc_t sc_entry;
+      tx_sa_t sa_entry;
+      sc_entry = sc_hist[(cycle-1)%TABLE_HISTORY][token.sc];
+      sa_entry = sa_hist[(cycle-1)%TABLE_HISTORY][{token.sc, sc_entry.encoding_an}];
+      if (token.sc != rec.frame.sc[TX_SC_W-1:0] || token.an != sc_entry.encoding_an ||
+          token.include_sci != sc_entry.include_sci ||
+          token.end_station != sc_entry.end_station || token.scb != sc_entry.scb ||
+          token.confidentiality != sc_entry.confidentiality ||
+          token.offset != sc_entry.offset || token.sci != sc_entry.sci ||
+          token.suite != sa_entry.suite) begin
+        $error("frame %0d: token settings differ from the SC table of the decision cycle", rec.id);
+        errors++;
       end
-      if (!seen) begin
-        $error("frame %0d: token SecTAG form does not match the head it was decided on", rec.id);
+      if (!sc_entry.enable || !sa_entry.in_use ||
+          exhausted_hist[(cycle-1)%TABLE_HISTORY][{token.sc, sc_entry.encoding_an}]) begin
+        $error("frame %0d: released without a usable SA in the decision cycle", rec.id);
         errors++;
       end
     end
@@ -854,6 +888,8 @@ module tb_txsched;
       drive_sfd();
     end
     note_modes(cycle);
+    note_tables();
+    apply_table_change();
     check_gate_ends();
     drive_cycle();
     drive_heads();
@@ -1157,7 +1193,6 @@ module tb_txsched;
   // Toggle SCI inclusion of an SC while its frames are queued
   task automatic run_sectag();
     flat_t at;
-    sci_watch_sc = 2;
     for (int i = 0; i < 40; i++) begin
       post(3, make_frame($urandom_range(60, 300), 2, 1'b1, 1'b0, '0, 2000 + i), int'(TX_ST_OK));
     end
@@ -1173,6 +1208,135 @@ module tb_txsched;
     wait_drained();
     if (count_late != 0) begin
       $error("%0d launch-time frames late across SecTAG form changes", count_late);
+      errors++;
+    end
+  endtask
+
+  // Commit an SC or SA change at each cycle around the release of a launch-time frame. The
+  // frame must carry every setting of its decision cycle r - 1, or complete as NO_SA when its SA
+  // is not usable there.
+  task automatic run_sc_moment();
+    typedef enum int {
+      CASE_FORM_ES,
+      CASE_FORM_OFFSET,
+      CASE_AN,
+      CASE_SA_OUT,
+      CASE_SC_OFF,
+      CASE_COUNT
+    } moment_case_e;
+    int trials;
+    trials = 0;
+    for (int kind = 0; kind < int'(CASE_COUNT); kind++) begin
+      for (int offset = -8; offset <= 1; offset++) begin
+        tx_sc_t    old_sc;
+        tx_sc_t    new_sc;
+        tx_sa_t    new_sa;
+        int        release_at;
+        int        sfd_cycle;
+        flat_t     launch;
+        logic      use_new;
+        logic      unusable;
+        int        expect_status;
+        int        done_before;
+        tx_frame_t frame;
+
+        // Old settings of SC 2, AN 0 and AN 1 in use
+        old_sc                 = '0;
+        old_sc.enable          = 1'b1;
+        old_sc.encoding_an     = 2'd0;
+        old_sc.include_sci     = 1'b1;
+        old_sc.confidentiality = 1'b1;
+        old_sc.offset          = OFFSET_50;
+        old_sc.sci             = 64'h0011_2233_4455_0002;
+        new_sc                 = old_sc;
+        change_sa              = -1;
+        new_sa                 = '0;
+        unique case (moment_case_e'(kind))
+          CASE_FORM_ES: begin
+            new_sc.include_sci = 1'b0;
+            new_sc.end_station = 1'b1;
+          end
+          CASE_FORM_OFFSET: begin
+            new_sc.include_sci = 1'b0;
+            new_sc.offset      = OFFSET_30;
+          end
+          CASE_AN: new_sc.encoding_an = 2'd1;
+          CASE_SA_OUT: begin
+            change_sa     = 4 * 2;
+            new_sa.in_use = 1'b0;
+            new_sa.suite  = SUITE_GCM_AES_256;
+          end
+          default: new_sc.enable = 1'b0;
+        endcase
+        cfg.tx_sc[2] <= old_sc;
+        cfg.tx_sa[4*2+0] <= '{in_use: 1'b1, suite: SUITE_GCM_AES_128};
+        cfg.tx_sa[4*2+1] <= '{in_use: 1'b1, suite: SUITE_XPN_128};
+        wait_cycles(4);
+
+        // Place the launch time on the lane-0 position of a release cycle well ahead
+        release_at = cycle + 400;
+        while (!phase_valid(
+            release_at + int'(TX_LATENCY)
+        )) begin
+          release_at++;
+        end
+        sfd_cycle = release_at + int'(TX_LATENCY);
+        launch = ahead_hist[cycle%HISTORY] +
+            flat_t'(sfd_cycle - int'(AHEAD_CYCLES) - cycle) * flat_t'(incr_now) +
+            flat_t'(7) * byte_time(incr_now);
+        change_sc = 2;
+        change_sc_entry = new_sc;
+        change_sa_entry = new_sa;
+        change_cycle = release_at + offset;
+        use_new = (offset <= -1);
+        unusable = use_new && (kind == int'(CASE_SA_OUT) || kind == int'(CASE_SC_OFF));
+        expect_status = unusable ? int'(TX_ST_NO_SA) : int'(TX_ST_OK);
+        frame = make_frame(60 + 4 * trials, 2, 1'b1, 1'b1, launch, 5000 + trials);
+        last_release_cycle = -1;
+        done_before = frames_done;
+        post(5, frame, expect_status);
+        wait_drained();
+        trials++;
+
+        if (frames_done != done_before + 1) begin
+          $error("moment case %0d offset %0d: frame did not complete", kind, offset);
+          errors++;
+        end else if (!unusable) begin
+          tx_sc_t want;
+          want = use_new ? new_sc : old_sc;
+          if (last_release_cycle != release_at) begin
+            $error("moment case %0d offset %0d: released in cycle %0d, planned %0d", kind, offset,
+                   last_release_cycle, release_at);
+            errors++;
+          end
+          if (last_token.include_sci != want.include_sci || last_token.an != want.encoding_an ||
+              last_token.end_station != want.end_station || last_token.offset != want.offset) begin
+            $error(
+                "moment case %0d offset %0d: token SCI %0d ES %0d AN %0d offset %0d, expected the %s settings",
+                kind, offset, last_token.include_sci, last_token.end_station, last_token.an,
+                last_token.offset, use_new ? "new" : "old");
+            errors++;
+          end
+          if (last_token.include_sci && last_token.end_station) begin
+            $error("moment case %0d offset %0d: token has both SC and ES set", kind, offset);
+            errors++;
+          end
+        end
+        $display("tb_txsched: moment case %0d, change seen %0d cycles from the release, %s", kind,
+                 offset, unusable ? "no SA" : (use_new ? "new settings" : "old settings"));
+
+        // Restore the defaults of SC 2 and its SAs
+        change_cycle = -1;
+        old_sc = '0;
+        old_sc.enable = 1'b1;
+        cfg.tx_sc[2] <= old_sc;
+        cfg.tx_sa[4*2+0] <= '{in_use: 1'b1, suite: SUITE_GCM_AES_128};
+        cfg.tx_sa[4*2+1] <= '{in_use: 1'b1, suite: SUITE_GCM_AES_128};
+        wait_cycles(4);
+      end
+    end
+    if (count_no_sa != 16) begin
+      $error("%0d frames completed as NO_SA, expected 16", count_no_sa);
       errors++;
     end
   endtask
@@ -1981,8 +2145,11 @@ module tb_txsched;
     incr_hist[0] = incr_now;
     wire_end_byte = 0;
     worst_error_units = 0;
-    sci_watch_sc = 7;
     step_armed = 1'b0;
+    change_cycle = -1;
+    change_sc = 0;
+    change_sa = -1;
+    last_release_cycle = -1;
     adj_busy = 1'b0;
     adj_raised = 1'b0;
     adj_kind = ADJ_STEP;
@@ -2105,6 +2272,7 @@ module tb_txsched;
       "desc_error_sc": run_desc_error_sc();
       "barrier":       run_barrier(count);
       "sectag":        run_sectag();
+      "sc_moment":     run_sc_moment();
       "backpressure":  run_backpressure();
       "random":        run_random(count);
       "gate":          run_gate(count);
