@@ -93,8 +93,8 @@ First review
    * - R16
      - Committing SCI inclusion while frames of that SC are queued made each frame 8 bytes longer than its computed wire length.
      - Minor
-     - Compute the wire length from the active table at decision time and carry the SecTAG form and AN in the release token.
-     - Unit tests ``txsched_sectag_25g`` and ``txsched_sectag_10g``.
+     - Take every SC and SA setting from the active tables in the decision cycle, judge the wire length, gates and barrier in both SecTAG forms and pick one there, and carry every setting in the release token so that the SecY reads no table at the release.
+     - Unit tests ``txsched_sectag_25g``, ``txsched_sectag_10g``, ``txsched_sc_moment_25g``, ``txsched_sc_moment_10g``, ``secy_tx_table_moment_25g`` and ``secy_tx_table_moment_10g``.
    * - R17
      - The receive records and the counters had no memory, and one single-port counter memory cannot serve both directions.
      - Minor

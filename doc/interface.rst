@@ -1005,7 +1005,7 @@ The transmit SecY counters follow IEEE Std 802.1AE-2018, clause 10.7, placed in 
      - TxClassLate, TxClassGate, TxClassTooLong, TxClassNoSA, TxClassBusError, TxClassDescError, TxClassAborted
      - 1 for a completion record of class c with STATUS 1 to 7 in that order (the counter at +s counts STATUS s).
 
-The SC and AN of a transmit frame are those of its release, the same that its SecTAG carries. The CONFIDENTIALITY bit is that of the active SC table entry in the release cycle.
+The SC and AN of a transmit frame are those of its release, the same that its SecTAG carries. The CONFIDENTIALITY bit is that of the active SC table entry in the decision cycle of the frame (see "Wire length").
 
 Counter resets and the sweep
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1687,7 +1687,11 @@ Launch precision, the launch barrier and the release-to-SFD latency are the same
 Wire length
 ~~~~~~~~~~~
 
-The scheduler counts each frame on the wire as FRAME_LEN + 4 (FCS) + 8 (preamble and SFD) + 12 (minimum gap) bytes, plus 8 (SecTAG), 8 more with an SCI, and 16 (ICV) for a MACsec frame. The SecTAG form and AN are taken from the active SC table when the frame is released, and the frame is built with exactly those values even when a table commit follows.
+The scheduler counts each frame on the wire as FRAME_LEN + 4 (FCS) + 8 (preamble and SFD) + 12 (minimum gap) bytes, plus 8 (SecTAG), 8 more with an SCI, and 16 (ICV) for a MACsec frame.
+
+Every SC and SA setting of a MACsec frame is taken from the active tables in the cycle of its decision, cycle r - 1 of "Release rules". These are the SecTAG form (INCLUDE_SCI), ES, SCB, CONFIDENTIALITY, OFFSET and the SCI of its SC, the AN (ENCODING_AN) and the suite of the SA in slot 4s + AN. The frame is built with exactly those values, even when a table commit follows before it has left. The scheduler uses the same values for the wire length, the gate check, the too-long test, the end bound at the launch barrier, the shaper charge and the NO_SA decision. The frame has a usable SA when, in that cycle, its SC has ENABLE set, the SA of that AN has IN_USE set and its TX_PN_EXHAUSTED bit is clear. Otherwise it completes as NO_SA.
+
+The active tables show an SA_COMMIT from cycle w + 2, where w is the cycle of the last address or data handshake of its write. A commit therefore applies whole to every frame released in cycle w + 3 or later, and not at all to a frame released in cycle w + 2 or earlier. In terms of the release cycle r, a commit with its handshake in cycle r - 3 or earlier gives the new settings (or NO_SA), and one in cycle r - 2 or later gives the old settings. A launch-time frame holds the launch barrier for frames of other classes while its SA is usable in the tables of the cycle before their decision.
 
 Gate list
 ~~~~~~~~~
@@ -1862,7 +1866,7 @@ The outcome of a frame at the head of a class with CTRL.QBV set is decided in th
      - Outcome
    * - The engine reported ``settling`` in any of the 9 cycles before the decision
      - No decision for the class. Its frames wait, launch-time frames included.
-   * - The frame's status from the buffer is not OK, or it has no usable SA
+   * - The frame's status from the buffer is not OK, or it has no usable SA (see "Wire length")
      - Completes with that status, or NO_SA, as for any class.
    * - The frame is too long for its class
      - Completes as TOO_LONG at once, also when it has a launch time.
@@ -2057,7 +2061,7 @@ Requests that meet
    * - MM_CTRL or MM_CLASS_MAP write while a preemptable frame is in progress
      - The write is taken, and the register and MM_STATUS show it at once. The scheduler applies the new ENABLE, ADD_FRAG_SIZE and class map, and the ACTIVE that follows from them, from the first start position at which no preemptable frame is in progress. The frame in progress ends with the settings it started with.
    * - SA commit while frames of a changed SA are in flight
-     - A transmit frame is built with the SecTAG form and AN its release used. A receive frame whose SA generation changed while it was in flight is handled as a frame with no usable SA.
+     - A transmit frame is built wholly with the SC and SA settings of its decision cycle r - 1 (see "Wire length"). A commit whose write handshake falls in cycle r - 3 or earlier gives the new settings, or NO_SA when the SA is no longer usable, and a commit in cycle r - 2 or later gives the old ones. A receive frame whose SA generation changed while it was in flight is handled as a frame with no usable SA.
    * - SA commit naming an SA without an installed key
      - The whole commit is refused (SA_STATUS.COMMIT_REFUSED) and nothing is copied.
    * - SA taken out of use and put back without a new key
