@@ -1214,7 +1214,8 @@ module tb_txsched;
 
   // Commit an SC or SA change at each cycle around the release of a launch-time frame. The
   // frame must carry every setting of its decision cycle r - 1, or complete as NO_SA when its SA
-  // is not usable there.
+  // is not usable there. In the last two cases the gate of the class closes between the end
+  // bounds of the two SecTAG forms, so only the frame without the SCI passes the gate check.
   task automatic run_sc_moment();
     typedef enum int {
       CASE_FORM_ES,
@@ -1222,10 +1223,15 @@ module tb_txsched;
       CASE_AN,
       CASE_SA_OUT,
       CASE_SC_OFF,
+      CASE_GATE_DROP_SCI,
+      CASE_GATE_ADD_SCI,
       CASE_COUNT
     } moment_case_e;
     int trials;
     trials = 0;
+    win_always = '1;
+    gate_model_on = 1'b1;
+    force_engine();
     for (int kind = 0; kind < int'(CASE_COUNT); kind++) begin
       for (int offset = -8; offset <= 1; offset++) begin
         tx_sc_t    old_sc;
@@ -1238,6 +1244,8 @@ module tb_txsched;
         logic      unusable;
         int        expect_status;
         int        done_before;
+        logic      gated;
+        logic      fits;
         tx_frame_t frame;
 
         // Old settings of SC 2, AN 0 and AN 1 in use
@@ -1260,14 +1268,21 @@ module tb_txsched;
             new_sc.include_sci = 1'b0;
             new_sc.offset      = OFFSET_30;
           end
-          CASE_AN: new_sc.encoding_an = 2'd1;
+          CASE_AN:            new_sc.encoding_an = 2'd1;
           CASE_SA_OUT: begin
             change_sa     = 4 * 2;
             new_sa.in_use = 1'b0;
             new_sa.suite  = SUITE_GCM_AES_256;
           end
-          default: new_sc.enable = 1'b0;
+          CASE_SC_OFF:        new_sc.enable = 1'b0;
+          CASE_GATE_DROP_SCI: new_sc.include_sci = 1'b0;
+          default: begin
+            old_sc.include_sci = 1'b0;
+            new_sc.include_sci = 1'b1;
+          end
         endcase
+        gated = (kind == int'(CASE_GATE_DROP_SCI) || kind == int'(CASE_GATE_ADD_SCI));
+        cfg.qbv_enable <= gated ? 8'h20 : 8'h00;
         cfg.tx_sc[2] <= old_sc;
         cfg.tx_sa[4*2+0] <= '{in_use: 1'b1, suite: SUITE_GCM_AES_128};
         cfg.tx_sa[4*2+1] <= '{in_use: 1'b1, suite: SUITE_XPN_128};
@@ -1284,14 +1299,31 @@ module tb_txsched;
         launch = ahead_hist[cycle%HISTORY] +
             flat_t'(sfd_cycle - int'(AHEAD_CYCLES) - cycle) * flat_t'(incr_now) +
             flat_t'(7) * byte_time(incr_now);
+        frame = make_frame(gated ? 200 : 60 + 4 * trials, 2, 1'b1, 1'b1, launch, 5000 + trials);
+
+        // Close the gate at the first whole ns at or after the end bound without the SCI
+        if (gated) begin
+          flat_t  end_bound;
+          longint close_ns;
+          end_bound = launch - flat_t'(7) * byte_time(incr_now) +
+              span_bound(wire_bytes(frame, 1'b0));
+          close_ns = longint'((end_bound + (flat_t'(1) << 32) - 1) >> 32);
+          gate_cycle = 100000;
+          win_open[5] = 0;
+          win_close[5] = 50000;
+          gate_base = close_ns - win_close[5];
+          win_always = 8'hDF;
+        end else begin
+          win_always = '1;
+        end
         change_sc = 2;
         change_sc_entry = new_sc;
         change_sa_entry = new_sa;
         change_cycle = release_at + offset;
         use_new = (offset <= -1);
         unusable = use_new && (kind == int'(CASE_SA_OUT) || kind == int'(CASE_SC_OFF));
-        expect_status = unusable ? int'(TX_ST_NO_SA) : int'(TX_ST_OK);
-        frame = make_frame(60 + 4 * trials, 2, 1'b1, 1'b1, launch, 5000 + trials);
+        fits = !gated || !(use_new ? new_sc.include_sci : old_sc.include_sci);
+        expect_status = unusable ? int'(TX_ST_NO_SA) : (fits ? int'(TX_ST_OK) : int'(TX_ST_GATE));
         last_release_cycle = -1;
         done_before = frames_done;
         post(5, frame, expect_status);
@@ -1301,7 +1333,7 @@ module tb_txsched;
         if (frames_done != done_before + 1) begin
           $error("moment case %0d offset %0d: frame did not complete", kind, offset);
           errors++;
-        end else if (!unusable) begin
+        end else if (!unusable && fits) begin
           tx_sc_t want;
           want = use_new ? new_sc : old_sc;
           if (last_release_cycle != release_at) begin
@@ -1322,8 +1354,9 @@ module tb_txsched;
             errors++;
           end
         end
-        $display("tb_txsched: moment case %0d, change seen %0d cycles from the release, %s", kind,
-                 offset, unusable ? "no SA" : (use_new ? "new settings" : "old settings"));
+        $display("tb_txsched: moment case %0d, change seen %0d cycles from the release, %s%s",
+                 kind, offset, unusable ? "no SA" : (use_new ? "new settings" : "old settings"),
+                 fits ? "" : ", gate");
 
         // Restore the defaults of SC 2 and its SAs
         change_cycle = -1;
@@ -1335,10 +1368,11 @@ module tb_txsched;
         wait_cycles(4);
       end
     end
-    if (count_no_sa != 16) begin
-      $error("%0d frames completed as NO_SA, expected 16", count_no_sa);
+    if (count_no_sa != 16 || count_gate != 10) begin
+      $error("%0d NO_SA and %0d GATE completions, expected 16 and 10", count_no_sa, count_gate);
       errors++;
     end
+    cfg.qbv_enable <= '0;
   endtask
 
   // Hold completions back until the queue fills, then let them go
