@@ -51,6 +51,9 @@ module ul_csr
   logic   [CSR_ADDR_W-1:0] acc_addr;
   logic   [CSR_DATA_W-1:0] acc_wdata;
   logic   [           3:0] acc_wstrb;
+  logic                    next_write;
+  logic   [CSR_ADDR_W-1:0] next_addr;
+  logic                    next_bit0;
   logic                    acc_done;
   logic   [CSR_DATA_W-1:0] acc_rdata;
   logic   [           1:0] acc_resp;
@@ -105,6 +108,9 @@ module ul_csr
       .acc_addr      (acc_addr),
       .acc_wdata     (acc_wdata),
       .acc_wstrb     (acc_wstrb),
+      .next_write    (next_write),
+      .next_addr     (next_addr),
+      .next_bit0     (next_bit0),
       .acc_done      (acc_done),
       .acc_rdata     (acc_rdata),
       .acc_resp      (acc_resp)
@@ -209,6 +215,9 @@ module ul_csr
       .acc_addr     (acc_addr),
       .acc_wdata    (acc_wdata),
       .acc_wstrb    (acc_wstrb),
+      .next_write   (next_write),
+      .next_addr    (next_addr),
+      .next_bit0    (next_bit0),
       .acc_hit      (block_hit[BLK_SA]),
       .acc_done     (block_done[BLK_SA]),
       .acc_rdata    (block_rdata[BLK_SA]),

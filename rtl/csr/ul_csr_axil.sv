@@ -30,6 +30,9 @@ module ul_csr_axil
     output logic [CSR_ADDR_W-1:0] acc_addr,
     output logic [CSR_DATA_W-1:0] acc_wdata,
     output logic [           3:0] acc_wstrb,
+    output logic                  next_write,
+    output logic [CSR_ADDR_W-1:0] next_addr,
+    output logic                  next_bit0,
     input  logic                  acc_done,
     input  logic [CSR_DATA_W-1:0] acc_rdata,
     input  logic [           1:0] acc_resp
@@ -141,6 +144,12 @@ module ul_csr_axil
       endcase
     end
   end
+
+  // Write that starts an access in the next cycle, its address and whether it sets data bit 0
+  assign next_write = (state == ST_WRITE_ADDR) && write_complete;
+  assign next_addr = aw_handshake ? {s_axil_awaddr[CSR_ADDR_W-1:2], 2'b00} : acc_addr;
+  assign next_bit0  = w_handshake ? (s_axil_wdata[0] && s_axil_wstrb[0]) :
+      (acc_wdata[0] && acc_wstrb[0]);
 
   // Capture address and data, word aligned
   always_ff @(posedge clk) begin

@@ -11,6 +11,9 @@ module ul_csr_sa
     input  logic         [CSR_ADDR_W-1:0] acc_addr,
     input  logic         [CSR_DATA_W-1:0] acc_wdata,
     input  logic         [           3:0] acc_wstrb,
+    input  logic                          next_write,
+    input  logic         [CSR_ADDR_W-1:0] next_addr,
+    input  logic                          next_bit0,
     output logic                          acc_hit,
     output logic                          acc_done,
     output logic         [CSR_DATA_W-1:0] acc_rdata,
@@ -100,6 +103,9 @@ module ul_csr_sa
   logic                    write_now;
   logic                    commit_request;
   logic                    commit_blocked;
+  logic                    commit_blocked_q;
+  logic                    commit_coming;
+  logic                    commit_next;
   logic                    commit_now;
   logic      [ TX_SAS-1:0] tx_sa_in_use_shadow;
   logic      [ RX_SAS-1:0] rx_sa_in_use_shadow;
@@ -203,7 +209,21 @@ module ul_csr_sa
   assign commit_request = write_now && (acc_addr == REG_SA_COMMIT) && acc_wdata[0] && acc_wstrb[0];
   assign commit_blocked = |(tx_sa_dirty & tx_sa_in_use_shadow & ~key_installed[TX_SAS-1:0])
                           || |(rx_sa_dirty & rx_sa_in_use_shadow & ~key_installed[KEY_SLOTS-1:RX_SLOT_BASE]);
-  assign commit_now = commit_request && !commit_blocked;
+  assign commit_coming = next_write && (next_addr == REG_SA_COMMIT) && next_bit0;
+
+  // Judge a commit one cycle before it copies, so that the scheduler sees the tables of the next
+  // cycle. The copy uses the same registered verdict, so the look-ahead is exact.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commit_blocked_q <= 1'b0;
+      commit_next      <= 1'b0;
+    end else begin
+      commit_blocked_q <= commit_blocked;
+      commit_next      <= commit_coming && !commit_blocked;
+    end
+  end
+
+  assign commit_now = commit_request && !commit_blocked_q;
 
   // Write the shadow and mark the entry dirty, a commit clears the marks
   always_ff @(posedge clk) begin
@@ -318,7 +338,7 @@ module ul_csr_sa
           default: ;
         endcase
       end
-      if (commit_request && commit_blocked) begin
+      if (commit_request && commit_blocked_q) begin
         commit_refused <= 1'b1;
       end
     end
@@ -342,12 +362,26 @@ module ul_csr_sa
     end else begin
       acc_done  <= acc_start && hit;
       acc_rdata <= (acc_start && hit && !acc_write) ? read_value : '0;
-      acc_error <= acc_start && hit && (refuse || (commit_request && commit_blocked));
+      acc_error <= acc_start && hit && (refuse || (commit_request && commit_blocked_q));
     end
   end
 
   // Drive the units
-  assign cfg.tx_sc           = tx_sc_active;
+  assign cfg.tx_sc = tx_sc_active;
+
+  // Transmit tables as they are in the next cycle
+  always_comb begin
+    for (int s = 0; s < TX_SCS; s++) begin
+      cfg.tx_sc_next[s] = (commit_next && tx_sc_dirty[s]) ? tx_sc_shadow[s] : tx_sc_active[s];
+    end
+    for (int k = 0; k < TX_SAS; k++) begin
+      cfg.tx_sa_next[k] = tx_sa_active[k];
+      if (commit_next && tx_sa_dirty[k]) begin
+        cfg.tx_sa_next[k].in_use = tx_sa_shadow[k].in_use;
+        cfg.tx_sa_next[k].suite  = tx_sa_shadow[k].suite;
+      end
+    end
+  end
   assign cfg.tx_sa           = tx_sa_active;
   assign cfg.rx_sc           = rx_sc_active;
   assign cfg.rx_sa           = rx_sa_active;

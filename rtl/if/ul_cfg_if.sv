@@ -67,9 +67,16 @@ interface ul_cfg_if;
   logic      [  NUM_CLASSES-1:0] gcl_oper_rd_gates;
   logic      [             31:0] gcl_oper_rd_interval;
 
-  // Active SA tables
+  // Active SA tables. The transmit SC table is read by the bound checkers only, because the
+  // scheduler takes the table of the next cycle.
+  /* verilator lint_off UNUSEDSIGNAL */
   tx_sc_t                        tx_sc                 [     TX_SCS];
+  /* verilator lint_on UNUSEDSIGNAL */
   tx_sa_t                        tx_sa                 [     TX_SAS];
+
+  // Active transmit tables of the next cycle, which include a commit that copies in this cycle
+  tx_sc_t                        tx_sc_next            [     TX_SCS];
+  tx_sa_t                        tx_sa_next            [     TX_SAS];
   rx_sc_t                        rx_sc                 [     RX_SCS];
   rx_sa_t                        rx_sa                 [     RX_SAS];
   logic                          sa_commit;
@@ -219,6 +226,8 @@ interface ul_cfg_if;
       input gcl_oper_rd_interval,
       output tx_sc,
       output tx_sa,
+      output tx_sc_next,
+      output tx_sa_next,
       output rx_sc,
       output rx_sa,
       output sa_commit,
@@ -388,6 +397,8 @@ interface ul_cfg_if;
       output gcl_oper_rd_interval,
       input tx_sc,
       input tx_sa,
+      input tx_sc_next,
+      input tx_sa_next,
       input tx_sa_exhausted,
       output ev_gcl_cancel,
       output ev_gcl_refused

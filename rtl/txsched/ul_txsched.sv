@@ -82,7 +82,7 @@ module ul_txsched
   logic                          pending_last;
   logic                          adjusting;
 
-  // SC table of this cycle, per SC and per class head
+  // SC and SA tables of the next cycle, per SC and per class head
   logic        [     TX_SCS-1:0] sc_usable;
   logic        [NUM_CLASSES-1:0] head_no_sa;
   logic        [NUM_CLASSES-1:0] head_sci;
@@ -488,7 +488,7 @@ module ul_txsched
       .settle       (s4_settle)
   );
 
-  // Launch heads that take part in the barrier, with a usable SA in this cycle
+  // Launch heads that take part in the barrier, with a usable SA in the next cycle
   assign s3_key_valid = s3_valid & s3_launch & s3_ok & ~head_no_sa;
 
   ul_txsched_minsel #(
@@ -562,13 +562,14 @@ module ul_txsched
 
   assign paused = adjusting || sweep_hold;
 
-  // Look up the SC and SA of every head in the active tables of this cycle. The decision and the
-  // token take every setting from here, so a commit applies whole to the frames decided after it.
+  // Look up the SC and SA of every head in the active tables of the next cycle, the release cycle
+  // of a decision taken now. The decision and the token take every setting from here, so a commit
+  // applies whole to the frames released from the cycle in which it shows.
   always_comb begin
     for (int s = 0; s < TX_SCS; s++) begin
       logic [$clog2(TX_SAS)-1:0] slot;
-      slot = {TX_SC_W'(s), cfg.tx_sc[s].encoding_an};
-      sc_usable[s] = cfg.tx_sc[s].enable && cfg.tx_sa[slot].in_use && !cfg.tx_sa_exhausted[slot];
+      slot = {TX_SC_W'(s), cfg.tx_sc_next[s].encoding_an};
+      sc_usable[s] = cfg.tx_sc_next[s].enable && cfg.tx_sa_next[slot].in_use && !cfg.tx_sa_exhausted[slot];
     end
   end
 
@@ -577,8 +578,8 @@ module ul_txsched
       logic [TX_SC_W-1:0] sc;
       sc            = heads.head[c].frame.sc[TX_SC_W-1:0];
       head_no_sa[c] = heads.head[c].frame.macsec && !sc_usable[sc];
-      head_sci[c]   = heads.head[c].frame.macsec && cfg.tx_sc[sc].include_sci;
-      head_an[c]    = cfg.tx_sc[sc].encoding_an;
+      head_sci[c]   = heads.head[c].frame.macsec && cfg.tx_sc_next[sc].include_sci;
+      head_an[c]    = cfg.tx_sc_next[sc].encoding_an;
     end
   end
 
@@ -673,7 +674,7 @@ module ul_txsched
     pick_sci      = head_sci[pick_class];
     pick_an       = head_an[pick_class];
     pick_sc       = pick_frame.sc[TX_SC_W-1:0];
-    pick_sc_entry = cfg.tx_sc[pick_sc];
+    pick_sc_entry = cfg.tx_sc_next[pick_sc];
     if (pick_send) begin
       pick_status = TX_ST_OK;
     end else begin
@@ -768,7 +769,7 @@ module ul_txsched
       release_bus.token.confidentiality <= pick_sc_entry.confidentiality;
       release_bus.token.offset          <= pick_sc_entry.offset;
       release_bus.token.sci             <= pick_sc_entry.sci;
-      release_bus.token.suite           <= cfg.tx_sa[{pick_sc, pick_an}].suite;
+      release_bus.token.suite           <= cfg.tx_sa_next[{pick_sc, pick_an}].suite;
       cmd_cpl_index                     <= cpl_index;
       pn_wait                           <= release_bus.valid;
       pn_index                          <= cmd_cpl_index;

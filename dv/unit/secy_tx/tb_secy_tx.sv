@@ -303,8 +303,9 @@ module tb_secy_tx;
   endtask
 
   always @(negedge clk) begin
-    // Show the settings of each token in the table of the cycle before its release, as the
-    // scheduler would have decided it, and garble the table from the release on
+    // Show the settings of each token in the tables of the cycle before its release, and garble
+    // every SC and SA setting but the usability from the release cycle on, so that a SecY that
+    // reads a table instead of the token builds a wrong frame
     if (scramble && token_at.exists(cycle) && token_at[cycle].macsec) begin
       tx_token_t token;
       token = token_at[cycle];

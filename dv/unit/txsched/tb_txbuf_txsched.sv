@@ -1926,10 +1926,12 @@ module tb_txbuf_txsched;
       cfg.tx_sc[s] = '0;
       cfg.tx_sc[s].enable = 1'b1;
       cfg.tx_sc[s].include_sci = s[1];
+      cfg.tx_sc_next[s] = cfg.tx_sc[s];
     end
     for (int s = 0; s < TX_SAS; s++) begin
       cfg.tx_sa[s].in_use = 1'b1;
       cfg.tx_sa[s].suite  = SUITE_GCM_AES_256;
+      cfg.tx_sa_next[s]   = cfg.tx_sa[s];
     end
     page.rsv_valid = 1'b0;
     page.rsv_class = '0;

@@ -12,7 +12,6 @@ module tb_txsched;
   localparam int unsigned REFILL_CYCLES = 2;
   localparam int unsigned SFD_REPORT_DELAY = 1;
   localparam int unsigned HISTORY = 1 << 20;
-  localparam int unsigned TABLE_HISTORY = 64;
   localparam int EXPECT_ANY = -1;
   localparam int EXPECT_SENT_OR_LATE = -2;
   localparam int EXPECT_SENT_OR_GATE = -3;
@@ -129,38 +128,35 @@ module tb_txsched;
 
   logic                        engine_forced;
   logic                        gate_model_on;
-  logic      [NUM_CLASSES-1:0] admin_gates        [  GCL_ENTRIES];
-  logic      [           31:0] admin_interval     [  GCL_ENTRIES];
+  logic      [NUM_CLASSES-1:0] admin_gates        [GCL_ENTRIES];
+  logic      [           31:0] admin_interval     [GCL_ENTRIES];
   int                          engine_lag;
   longint                      gate_base;
   longint                      gate_cycle;
-  longint                      win_open           [  NUM_CLASSES];
-  longint                      win_close          [  NUM_CLASSES];
+  longint                      win_open           [NUM_CLASSES];
+  longint                      win_close          [NUM_CLASSES];
   logic      [NUM_CLASSES-1:0] win_always;
   int                          settle_from;
   int                          settle_to;
   logic      [NUM_CLASSES-1:0] engine_open;
-  logic      [  FLAT_NS_W-1:0] engine_opening     [  NUM_CLASSES];
-  logic      [  FLAT_NS_W-1:0] engine_close       [  NUM_CLASSES];
-  logic      [  FLAT_NS_W-1:0] engine_window      [  NUM_CLASSES];
+  logic      [  FLAT_NS_W-1:0] engine_opening     [NUM_CLASSES];
+  logic      [  FLAT_NS_W-1:0] engine_close       [NUM_CLASSES];
+  logic      [  FLAT_NS_W-1:0] engine_window      [NUM_CLASSES];
   logic                        engine_settling;
-  mode_t                       mode_hist          [      HISTORY];
+  mode_t                       mode_hist          [    HISTORY];
   int                          gate_checked;
-  int                          end_id             [            $];
-  int                          end_word           [            $];
-  int                          end_lanes          [            $];
-  longint                      end_finish         [            $];
+  int                          end_id             [          $];
+  int                          end_word           [          $];
+  int                          end_lanes          [          $];
+  longint                      end_finish         [          $];
   int                          count_gate;
   int                          count_too_long;
   logic                        exact_lead;
   logic                        slew_used;
 
   // Head model
-  tb_frame_t                   queue              [  NUM_CLASSES] [     $];
-  int                          refill_wait        [  NUM_CLASSES];
-  tx_sc_t                      sc_hist            [TABLE_HISTORY] [TX_SCS];
-  tx_sa_t                      sa_hist            [TABLE_HISTORY] [TX_SAS];
-  logic      [     TX_SAS-1:0] exhausted_hist     [TABLE_HISTORY];
+  tb_frame_t                   queue              [NUM_CLASSES] [$];
+  int                          refill_wait        [NUM_CLASSES];
 
   // Table change at a chosen cycle, and the last release seen
   int                          change_cycle;
@@ -172,13 +168,13 @@ module tb_txsched;
   tx_token_t                   last_token;
 
   // Completion expectations
-  tb_cpl_t                     expected           [            $];
+  tb_cpl_t                     expected           [          $];
   int                          pn_pending;
   tb_cpl_t                     pn_rec;
-  logic      [           63:0] pn_counter         [       TX_SAS];
-  int                          ts_due             [            $];
-  ptp_time_t                   ts_value           [            $];
-  int                          sent_waiting_ts    [            $];
+  logic      [           63:0] pn_counter         [     TX_SAS];
+  int                          ts_due             [          $];
+  ptp_time_t                   ts_value           [          $];
+  int                          sent_waiting_ts    [          $];
 
   // Results
   int                          frames_total;
@@ -591,21 +587,21 @@ module tb_txsched;
     heads.head_valid <= shown;
   endtask
 
-  // Apply a table change so that it is first seen in change_cycle
+  // Apply a table change so that the active tables show it from change_cycle, and the tables of
+  // the next cycle one cycle earlier
   task automatic apply_table_change();
-    if (cycle + 1 == change_cycle) begin
-      cfg.tx_sc[change_sc] <= change_sc_entry;
+    if (cycle + 2 == change_cycle) begin
+      cfg.tx_sc_next[change_sc] <= change_sc_entry;
       if (change_sa >= 0) begin
-        cfg.tx_sa[change_sa] <= change_sa_entry;
+        cfg.tx_sa_next[change_sa] <= change_sa_entry;
       end
     end
   endtask
 
-  // Keep the SC and SA tables of the cycle that ends at this edge
-  task automatic note_tables();
-    sc_hist[cycle%TABLE_HISTORY] = cfg.tx_sc;
-    sa_hist[cycle%TABLE_HISTORY] = cfg.tx_sa;
-    exhausted_hist[cycle%TABLE_HISTORY] = cfg.tx_sa_exhausted;
+  // Follow the tables of the next cycle with the active ones, as the register block does
+  task automatic follow_tables();
+    cfg.tx_sc <= cfg.tx_sc_next;
+    cfg.tx_sa <= cfg.tx_sa_next;
   endtask
 
   // SFD time of a position, by word cycle and start lane
@@ -681,24 +677,24 @@ module tb_txsched;
     last_end_ahead = word_cycle((wire_end_byte - 1) / 8) - int'(AHEAD_CYCLES) + 3;
     check_gate_bytes(rec, token.lane4, sfd_cycle, start_byte, wire_end_byte);
 
-    // Every SC and SA setting of the token is the one of the decision cycle
+    // Every SC and SA setting of the token is the one of the active tables in the release cycle
     if (rec.frame.macsec) begin
       tx_sc_t sc_entry;
       tx_sa_t sa_entry;
-      sc_entry = sc_hist[(cycle-1)%TABLE_HISTORY][token.sc];
-      sa_entry = sa_hist[(cycle-1)%TABLE_HISTORY][{token.sc, sc_entry.encoding_an}];
+      sc_entry = cfg.tx_sc[token.sc];
+      sa_entry = cfg.tx_sa[{token.sc, sc_entry.encoding_an}];
       if (token.sc != rec.frame.sc[TX_SC_W-1:0] || token.an != sc_entry.encoding_an ||
           token.include_sci != sc_entry.include_sci ||
           token.end_station != sc_entry.end_station || token.scb != sc_entry.scb ||
           token.confidentiality != sc_entry.confidentiality ||
           token.offset != sc_entry.offset || token.sci != sc_entry.sci ||
           token.suite != sa_entry.suite) begin
-        $error("frame %0d: token settings differ from the SC table of the decision cycle", rec.id);
+        $error("frame %0d: token settings differ from the SC table of the release cycle", rec.id);
         errors++;
       end
       if (!sc_entry.enable || !sa_entry.in_use ||
-          exhausted_hist[(cycle-1)%TABLE_HISTORY][{token.sc, sc_entry.encoding_an}]) begin
-        $error("frame %0d: released without a usable SA in the decision cycle", rec.id);
+          cfg.tx_sa_exhausted[{token.sc, sc_entry.encoding_an}]) begin
+        $error("frame %0d: released without a usable SA in the release cycle", rec.id);
         errors++;
       end
     end
@@ -888,8 +884,8 @@ module tb_txsched;
       drive_sfd();
     end
     note_modes(cycle);
-    note_tables();
     apply_table_change();
+    follow_tables();
     check_gate_ends();
     drive_cycle();
     drive_heads();
@@ -1112,8 +1108,8 @@ module tb_txsched;
 
   // MACsec frames without a usable SA, and error records, mixed with good frames
   task automatic run_no_sa();
-    cfg.tx_sa[4*1+0].in_use <= 1'b0;
-    cfg.tx_sc[2].enable <= 1'b0;
+    cfg.tx_sa_next[4*1+0].in_use <= 1'b0;
+    cfg.tx_sc_next[2].enable <= 1'b0;
     cfg.tx_sa_exhausted[4*3+0] <= 1'b1;
     for (int i = 0; i < 24; i++) begin
       int        cls;
@@ -1132,8 +1128,8 @@ module tb_txsched;
       post(cls, frame, expect_status);
     end
     wait_drained();
-    cfg.tx_sa[4*1+0].in_use <= 1'b1;
-    cfg.tx_sc[2].enable <= 1'b1;
+    cfg.tx_sa_next[4*1+0].in_use <= 1'b1;
+    cfg.tx_sc_next[2].enable <= 1'b1;
     cfg.tx_sa_exhausted <= '0;
   endtask
 
@@ -1203,7 +1199,7 @@ module tb_txsched;
     end
     while (frames_done != frames_total) begin
       wait_cycles($urandom_range(3, 40));
-      cfg.tx_sc[2].include_sci <= !cfg.tx_sc[2].include_sci;
+      cfg.tx_sc_next[2].include_sci <= !cfg.tx_sc_next[2].include_sci;
     end
     wait_drained();
     if (count_late != 0) begin
@@ -1213,8 +1209,8 @@ module tb_txsched;
   endtask
 
   // Commit an SC or SA change at each cycle around the release of a launch-time frame. The
-  // frame must carry every setting of its decision cycle r - 1, or complete as NO_SA when its SA
-  // is not usable there. In the last two cases the gate of the class closes between the end
+  // frame must carry every setting of the active tables in its release cycle r, or complete as
+  // NO_SA when its SA is not usable there. In the last two cases the gate of the class closes between the end
   // bounds of the two SecTAG forms, so only the frame without the SCI passes the gate check.
   task automatic run_sc_moment();
     typedef enum int {
@@ -1283,9 +1279,9 @@ module tb_txsched;
         endcase
         gated = (kind == int'(CASE_GATE_DROP_SCI) || kind == int'(CASE_GATE_ADD_SCI));
         cfg.qbv_enable <= gated ? 8'h20 : 8'h00;
-        cfg.tx_sc[2] <= old_sc;
-        cfg.tx_sa[4*2+0] <= '{in_use: 1'b1, suite: SUITE_GCM_AES_128};
-        cfg.tx_sa[4*2+1] <= '{in_use: 1'b1, suite: SUITE_XPN_128};
+        cfg.tx_sc_next[2] <= old_sc;
+        cfg.tx_sa_next[4*2+0] <= '{in_use: 1'b1, suite: SUITE_GCM_AES_128};
+        cfg.tx_sa_next[4*2+1] <= '{in_use: 1'b1, suite: SUITE_XPN_128};
         wait_cycles(4);
 
         // Place the launch time on the lane-0 position of a release cycle well ahead
@@ -1320,7 +1316,7 @@ module tb_txsched;
         change_sc_entry = new_sc;
         change_sa_entry = new_sa;
         change_cycle = release_at + offset;
-        use_new = (offset <= -1);
+        use_new = (offset <= 0);
         unusable = use_new && (kind == int'(CASE_SA_OUT) || kind == int'(CASE_SC_OFF));
         fits = !gated || !(use_new ? new_sc.include_sci : old_sc.include_sci);
         expect_status = unusable ? int'(TX_ST_NO_SA) : (fits ? int'(TX_ST_OK) : int'(TX_ST_GATE));
@@ -1362,14 +1358,14 @@ module tb_txsched;
         change_cycle = -1;
         old_sc = '0;
         old_sc.enable = 1'b1;
-        cfg.tx_sc[2] <= old_sc;
-        cfg.tx_sa[4*2+0] <= '{in_use: 1'b1, suite: SUITE_GCM_AES_128};
-        cfg.tx_sa[4*2+1] <= '{in_use: 1'b1, suite: SUITE_GCM_AES_128};
+        cfg.tx_sc_next[2] <= old_sc;
+        cfg.tx_sa_next[4*2+0] <= '{in_use: 1'b1, suite: SUITE_GCM_AES_128};
+        cfg.tx_sa_next[4*2+1] <= '{in_use: 1'b1, suite: SUITE_GCM_AES_128};
         wait_cycles(4);
       end
     end
-    if (count_no_sa != 16 || count_gate != 10) begin
-      $error("%0d NO_SA and %0d GATE completions, expected 16 and 10", count_no_sa, count_gate);
+    if (count_no_sa != 18 || count_gate != 10) begin
+      $error("%0d NO_SA and %0d GATE completions, expected 18 and 10", count_no_sa, count_gate);
       errors++;
     end
     cfg.qbv_enable <= '0;
@@ -2268,14 +2264,16 @@ module tb_txsched;
     cfg.gcl_oper_rd_req = 1'b0;
     cfg.gcl_oper_rd_index = '0;
     for (int s = 0; s < TX_SCS; s++) begin
-      cfg.tx_sc[s] = '0;
-      cfg.tx_sc[s].enable = 1'b1;
-      cfg.tx_sc[s].encoding_an = '0;
-      cfg.tx_sc[s].include_sci = s[0];
+      cfg.tx_sc_next[s] = '0;
+      cfg.tx_sc_next[s].enable = 1'b1;
+      cfg.tx_sc_next[s].encoding_an = '0;
+      cfg.tx_sc_next[s].include_sci = s[0];
+      cfg.tx_sc[s] = cfg.tx_sc_next[s];
     end
     for (int s = 0; s < TX_SAS; s++) begin
-      cfg.tx_sa[s].in_use = 1'b1;
-      cfg.tx_sa[s].suite  = SUITE_GCM_AES_128;
+      cfg.tx_sa_next[s].in_use = 1'b1;
+      cfg.tx_sa_next[s].suite = SUITE_GCM_AES_128;
+      cfg.tx_sa[s] = cfg.tx_sa_next[s];
     end
     heads.head_valid = '0;
     time_bus.adj_pending = 1'b0;

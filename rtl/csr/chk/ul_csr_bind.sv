@@ -34,6 +34,8 @@ bind ul_csr ul_csr_chk u_csr_chk (
     .rx_pn_init(cfg.rx_pn_init),
     .tx_sc(cfg.tx_sc),
     .tx_sa(cfg.tx_sa),
+    .tx_sc_next(cfg.tx_sc_next),
+    .tx_sa_next(cfg.tx_sa_next),
     .rx_sc(cfg.rx_sc),
     .rx_sa(cfg.rx_sa),
     .install_valid(install_valid),

@@ -38,6 +38,8 @@ module ul_csr_chk
     input logic                    rx_pn_init,
     input tx_sc_t                  tx_sc         [ TX_SCS],
     input tx_sa_t                  tx_sa         [ TX_SAS],
+    input tx_sc_t                  tx_sc_next    [ TX_SCS],
+    input tx_sa_t                  tx_sa_next    [ TX_SAS],
     input rx_sc_t                  rx_sc         [ RX_SCS],
     input rx_sa_t                  rx_sa         [ RX_SAS],
     input logic                    install_valid,
@@ -61,44 +63,47 @@ module ul_csr_chk
   localparam int unsigned TABLE_BITS = TX_SC_BITS + TX_SA_BITS + RX_SC_BITS + RX_SA_BITS;
 
   // Handshakes
-  logic                  aw_handshake;
-  logic                  w_handshake;
-  logic                  ar_handshake;
-  logic                  b_handshake;
-  logic                  r_handshake;
-  logic                  phc_write;
-  logic                  response_out;
+  logic                             aw_handshake;
+  logic                             w_handshake;
+  logic                             ar_handshake;
+  logic                             b_handshake;
+  logic                             r_handshake;
+  logic                             phc_write;
+  logic                             response_out;
 
   // Transaction in flight
-  logic                  outstanding;
-  logic                  write_data_seen;
-  logic                  adjust_outstanding;
-  logic                  install_outstanding;
-  logic [CSR_ADDR_W-1:0] read_addr;
+  logic                             outstanding;
+  logic                             write_data_seen;
+  logic                             adjust_outstanding;
+  logic                             install_outstanding;
+  logic [           CSR_ADDR_W-1:0] read_addr;
 
   // Conditions and previous-cycle copies
-  logic                  b_waiting;
-  logic                  r_waiting;
-  logic                  install_waiting;
-  logic                  handshake_known;
-  logic                  secret_read;
-  logic                  pn_load;
-  logic                  b_waiting_q;
-  logic                  r_waiting_q;
-  logic                  install_waiting_q;
-  logic [           1:0] bresp_q;
-  logic [CSR_DATA_W-1:0] rdata_q;
-  logic [           1:0] rresp_q;
-  logic [KEY_SLOT_W-1:0] install_slot_q;
-  logic [         255:0] install_key_q;
-  logic                  b_same;
-  logic                  r_same;
-  logic                  install_same;
+  logic                             b_waiting;
+  logic                             r_waiting;
+  logic                             install_waiting;
+  logic                             handshake_known;
+  logic                             secret_read;
+  logic                             pn_load;
+  logic                             b_waiting_q;
+  logic                             r_waiting_q;
+  logic                             install_waiting_q;
+  logic [                      1:0] bresp_q;
+  logic [           CSR_DATA_W-1:0] rdata_q;
+  logic [                      1:0] rresp_q;
+  logic [           KEY_SLOT_W-1:0] install_slot_q;
+  logic [                    255:0] install_key_q;
+  logic                             b_same;
+  logic                             r_same;
+  logic                             install_same;
 
   // Active tables, flattened
-  logic [TABLE_BITS-1:0] tables;
-  logic [TABLE_BITS-1:0] tables_q;
-  logic                  tables_changed;
+  logic [           TABLE_BITS-1:0] tables;
+  logic [           TABLE_BITS-1:0] tables_q;
+  logic [TX_SC_BITS+TX_SA_BITS-1:0] tx_tables_next;
+  logic [TX_SC_BITS+TX_SA_BITS-1:0] tx_tables_next_q;
+  logic                             look_ahead_valid;
+  logic                             tables_changed;
 
   assign aw_handshake = s_axil_awvalid && s_axil_awready;
   assign w_handshake  = s_axil_wvalid && s_axil_wready;
@@ -122,6 +127,25 @@ module ul_csr_chk
     for (int k = 0; k < RX_SAS; k++) begin
       tables[TX_SC_BITS+TX_SA_BITS+RX_SC_BITS+k*$bits(rx_sa_t)+:$bits(rx_sa_t)] = rx_sa[k];
     end
+  end
+
+  // Flatten the transmit tables of the next cycle
+  always_comb begin
+    for (int s = 0; s < TX_SCS; s++) begin
+      tx_tables_next[s*$bits(tx_sc_t)+:$bits(tx_sc_t)] = tx_sc_next[s];
+    end
+    for (int k = 0; k < TX_SAS; k++) begin
+      tx_tables_next[TX_SC_BITS+k*$bits(tx_sa_t)+:$bits(tx_sa_t)] = tx_sa_next[k];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      look_ahead_valid <= 1'b0;
+    end else begin
+      look_ahead_valid <= 1'b1;
+    end
+    tx_tables_next_q <= tx_tables_next;
   end
 
   // Track the transaction in flight
@@ -237,6 +261,11 @@ module ul_csr_chk
 
   a_tables_change_at_commit :
   assert property (@(posedge clk) disable iff (!rst_n) tables_changed |-> sa_commit);
+
+  // The scheduler decides with the transmit tables of the next cycle
+  a_tx_tables_look_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    look_ahead_valid |-> (tables[TX_SC_BITS+TX_SA_BITS-1:0] == tx_tables_next_q));
 
   a_tx_clear_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) tx_clear |-> tx_stop ##1 !tx_clear);

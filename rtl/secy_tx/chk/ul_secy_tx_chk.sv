@@ -41,43 +41,19 @@ module ul_secy_tx_chk
     end
   end
 
-  // Active tables of the cycle before, the decision cycle of a release
-  tx_sc_t              sc_last           [TX_SCS];
-  tx_sa_t              sa_last           [TX_SAS];
-  logic   [TX_SAS-1:0] exhausted_last;
-  tx_sc_t              sc_decided;
-  tx_sa_t              sa_decided;
-  logic                exhausted_decided;
+  // Active tables of the release cycle
+  tx_sc_t sc_released;
+  tx_sa_t sa_released;
+  logic   exhausted_released;
 
-  always_ff @(posedge clk) begin
-    for (int s = 0; s < TX_SCS; s++) begin
-      sc_last[s] <= tx_sc[s];
-    end
-    for (int k = 0; k < TX_SAS; k++) begin
-      sa_last[k] <= tx_sa[k];
-    end
-    exhausted_last <= exhausted;
-  end
+  assign sc_released        = tx_sc[token.sc];
+  assign sa_released        = tx_sa[{token.sc, token.an}];
+  assign exhausted_released = exhausted[{token.sc, token.an}];
 
-  assign sc_decided        = sc_last[token.sc];
-  assign sa_decided        = sa_last[{token.sc, token.an}];
-  assign exhausted_decided = exhausted_last[{token.sc, token.an}];
-
-  // Releases the scheduler may make: a usable SA in the decision cycle
+  // Releases the scheduler may make: a usable SA in the release cycle
   a_sa_usable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pn_alloc |-> sc_decided.enable && sa_decided.in_use && !exhausted_decided);
-
-  // Every setting of a MACsec frame is the one of its decision cycle
-  a_settings_of_decision :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    pn_alloc |-> (token.an == sc_decided.encoding_an) &&
-                 (token.include_sci == sc_decided.include_sci) &&
-                 (token.end_station == sc_decided.end_station) &&
-                 (token.scb == sc_decided.scb) &&
-                 (token.confidentiality == sc_decided.confidentiality) &&
-                 (token.offset == sc_decided.offset) && (token.sci == sc_decided.sci) &&
-                 (token.suite == sa_decided.suite));
+    pn_alloc |-> sc_released.enable && sa_released.in_use && !exhausted_released);
 
   a_release_on_slot :
   assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> pins_slot);

@@ -33,5 +33,7 @@ bind ul_txsched ul_txsched_chk u_txsched_chk (
     .adjusting     (adjusting),
     .adj_clear     (time_bus.adj_clear),
     .sweep_busy    (cfg.sweep_busy),
-    .wait_own      (wait_own_q)
+    .wait_own      (wait_own_q),
+    .tx_sc         (cfg.tx_sc),
+    .tx_sa         (cfg.tx_sa)
 );

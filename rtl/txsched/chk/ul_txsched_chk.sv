@@ -39,7 +39,11 @@ module ul_txsched_chk
     input logic                         sweep_busy,
 
     // Outcome of each class's last wait, which the held bits carry
-    input logic [NUM_CLASSES-1:0] wait_own
+    input logic [NUM_CLASSES-1:0] wait_own,
+
+    // Active SA tables
+    input tx_sc_t tx_sc[TX_SCS],
+    input tx_sa_t tx_sa[TX_SAS]
 );
 
   localparam int unsigned CPL_DEPTH = 16;
@@ -304,6 +308,18 @@ module ul_txsched_chk
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       rel_valid |-> (token.class_id == cmd_class) && (token.lane4 == cmd_lane4))
   else $error("ul_txsched: token class or lane differs from the command");
+
+  // Every SC and SA setting of a MACsec frame is that of the active tables in its release cycle
+  a_settings_of_release :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      (rel_valid && token.macsec) |->
+      (token.an == tx_sc[token.sc].encoding_an) &&
+      (token.include_sci == tx_sc[token.sc].include_sci) &&
+      (token.end_station == tx_sc[token.sc].end_station) && (token.scb == tx_sc[token.sc].scb) &&
+      (token.confidentiality == tx_sc[token.sc].confidentiality) &&
+      (token.offset == tx_sc[token.sc].offset) && (token.sci == tx_sc[token.sc].sci) &&
+      (token.suite == tx_sa[{token.sc, token.an}].suite))
+  else $error("ul_txsched: SC %0d settings differ from the active tables of the release", token.sc);
 
   a_release_on_word :
   assert property (@(posedge clk) disable iff (!rst_n || clear) rel_valid |-> sfd_word)
