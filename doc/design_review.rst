@@ -93,7 +93,7 @@ First review
    * - R16
      - Committing SCI inclusion while frames of that SC are queued made each frame 8 bytes longer than its computed wire length.
      - Minor
-     - Take every SC and SA setting from the active tables in the decision cycle, judge the wire length, gates and barrier in both SecTAG forms and pick one there, and carry every setting in the release token so that the SecY reads no table at the release.
+     - Take every SC and SA setting from the active tables of the release cycle, which the register block shows the scheduler one cycle ahead. Judge the wire length, gates and barrier in both SecTAG forms and pick one in the decision cycle, and carry every setting in the release token so that the SecY reads no table.
      - Unit tests ``txsched_sectag_25g``, ``txsched_sectag_10g``, ``txsched_sc_moment_25g``, ``txsched_sc_moment_10g``, ``secy_tx_table_moment_25g`` and ``secy_tx_table_moment_10g``.
    * - R17
      - The receive records and the counters had no memory, and one single-port counter memory cannot serve both directions.

@@ -755,7 +755,7 @@ The SA tables exist twice. Software writes the shadow copy, and a write of SA_CO
      - RO
      - Bit k set when transmit SA k has used its last PN.
 
-A commit is refused as a whole, with SLVERR, COMMIT_REFUSED set and nothing copied, when a dirty SA entry has IN_USE set but its key slot holds no installed key (see the key registers). The commit finishes within the register access, so COMMIT_BUSY always reads 0. Every commit that changes the IN_USE or SUITE field of a receive SA entry increments that entry's generation number, which frames in flight are checked against.
+A commit is refused as a whole, with SLVERR, COMMIT_REFUSED set and nothing copied, when a dirty SA entry has IN_USE set but its key slot holds no installed key in cycle w, the cycle of the last handshake of the SA_COMMIT write (see the key registers). The commit finishes within the register access, so COMMIT_BUSY always reads 0. Every commit that changes the IN_USE or SUITE field of a receive SA entry increments that entry's generation number, which frames in flight are checked against.
 
 Key install
 ~~~~~~~~~~~
@@ -1005,7 +1005,7 @@ The transmit SecY counters follow IEEE Std 802.1AE-2018, clause 10.7, placed in 
      - TxClassLate, TxClassGate, TxClassTooLong, TxClassNoSA, TxClassBusError, TxClassDescError, TxClassAborted
      - 1 for a completion record of class c with STATUS 1 to 7 in that order (the counter at +s counts STATUS s).
 
-The SC and AN of a transmit frame are those of its release, the same that its SecTAG carries. The CONFIDENTIALITY bit is that of the active SC table entry in the decision cycle of the frame (see "Wire length").
+The SC and AN of a transmit frame are those of its release, the same that its SecTAG carries. The CONFIDENTIALITY bit is that of the active SC table entry in the release cycle (see "Wire length").
 
 Counter resets and the sweep
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1689,9 +1689,9 @@ Wire length
 
 The scheduler counts each frame on the wire as FRAME_LEN + 4 (FCS) + 8 (preamble and SFD) + 12 (minimum gap) bytes, plus 8 (SecTAG), 8 more with an SCI, and 16 (ICV) for a MACsec frame.
 
-Every SC and SA setting of a MACsec frame is taken from the active tables in the cycle of its decision, cycle r - 1 of "Release rules". These are the SecTAG form (INCLUDE_SCI), ES, SCB, CONFIDENTIALITY, OFFSET and the SCI of its SC, the AN (ENCODING_AN) and the suite of the SA in slot 4s + AN. The frame is built with exactly those values, even when a table commit follows before it has left. The scheduler uses the same values for the wire length, the gate check, the too-long test, the end bound at the launch barrier, the shaper charge and the NO_SA decision. The frame has a usable SA when, in that cycle, its SC has ENABLE set, the SA of that AN has IN_USE set and its TX_PN_EXHAUSTED bit is clear. Otherwise it completes as NO_SA.
+Every SC and SA setting of a MACsec frame is taken from the active tables of its release cycle r (see "Release rules"). These are the SecTAG form (INCLUDE_SCI), ES, SCB, CONFIDENTIALITY, OFFSET and the SCI of its SC, the AN (ENCODING_AN) and the suite of the SA in slot 4s + AN. The register block announces an accepted SA_COMMIT one cycle before it copies the tables, so the decision in cycle r - 1 already sees the tables of cycle r. The frame is built with exactly those values, even when a table commit follows before it has left. The scheduler uses the same values for the wire length, the gate check, the too-long test, the end bound at the launch barrier, the shaper charge and the NO_SA decision. The frame has a usable SA when, in cycle r, its SC has ENABLE set, the SA of that AN has IN_USE set and its TX_PN_EXHAUSTED bit is clear. Otherwise it completes as NO_SA in the decision of cycle r - 1.
 
-The active tables show an SA_COMMIT from cycle w + 2, where w is the cycle of the last address or data handshake of its write. A commit therefore applies whole to every frame released in cycle w + 3 or later, and not at all to a frame released in cycle w + 2 or earlier. In terms of the release cycle r, a commit with its handshake in cycle r - 3 or earlier gives the new settings (or NO_SA), and one in cycle r - 2 or later gives the old settings. A launch-time frame holds the launch barrier for frames of other classes while its SA is usable in the tables of the cycle before their decision.
+The active tables show an SA_COMMIT from cycle w + 2, where w is the cycle of the last address or data handshake of its write. A commit therefore applies whole to every frame released in cycle w + 2 or later, and not at all to a frame released in cycle w + 1 or earlier. In terms of the release cycle r, a commit with its handshake in cycle r - 2 or earlier gives the new settings (or NO_SA), and one in cycle r - 1 or later gives the old settings. A launch-time frame holds the launch barrier for frames of other classes while its SA is usable in the active tables of their release cycle.
 
 Gate list
 ~~~~~~~~~
@@ -2061,7 +2061,7 @@ Requests that meet
    * - MM_CTRL or MM_CLASS_MAP write while a preemptable frame is in progress
      - The write is taken, and the register and MM_STATUS show it at once. The scheduler applies the new ENABLE, ADD_FRAG_SIZE and class map, and the ACTIVE that follows from them, from the first start position at which no preemptable frame is in progress. The frame in progress ends with the settings it started with.
    * - SA commit while frames of a changed SA are in flight
-     - A transmit frame is built wholly with the SC and SA settings of its decision cycle r - 1 (see "Wire length"). A commit whose write handshake falls in cycle r - 3 or earlier gives the new settings, or NO_SA when the SA is no longer usable, and a commit in cycle r - 2 or later gives the old ones. A receive frame whose SA generation changed while it was in flight is handled as a frame with no usable SA.
+     - A transmit frame is built wholly with the SC and SA settings of the active tables in its release cycle r (see "Wire length"). A commit whose write handshake falls in cycle r - 2 or earlier gives the new settings, or NO_SA when the SA is no longer usable, and a commit in cycle r - 1 or later gives the old ones. A receive frame whose SA generation changed while it was in flight is handled as a frame with no usable SA.
    * - SA commit naming an SA without an installed key
      - The whole commit is refused (SA_STATUS.COMMIT_REFUSED) and nothing is copied.
    * - SA taken out of use and put back without a new key
