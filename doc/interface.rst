@@ -1689,7 +1689,7 @@ Wire length
 
 The scheduler counts each frame on the wire as FRAME_LEN + 4 (FCS) + 8 (preamble and SFD) + 12 (minimum gap) bytes, plus 8 (SecTAG), 8 more with an SCI, and 16 (ICV) for a MACsec frame.
 
-Every SC and SA setting of a MACsec frame is taken from the active tables of its release cycle r (see "Release rules"). These are the SecTAG form (INCLUDE_SCI), ES, SCB, CONFIDENTIALITY, OFFSET and the SCI of its SC, the AN (ENCODING_AN) and the suite of the SA in slot 4s + AN. The register block announces an accepted SA_COMMIT one cycle before it copies the tables, so the decision in cycle r - 1 already sees the tables of cycle r. The frame is built with exactly those values, even when a table commit follows before it has left. The scheduler uses the same values for the wire length, the gate check, the too-long test, the end bound at the launch barrier, the shaper charge and the NO_SA decision. The frame has a usable SA when, in cycle r, its SC has ENABLE set, the SA of that AN has IN_USE set and its TX_PN_EXHAUSTED bit is clear. Otherwise it completes as NO_SA in the decision of cycle r - 1.
+Every SC and SA setting of a MACsec frame is taken from the active tables of its release cycle r (see "Release rules"). These are the SecTAG form (INCLUDE_SCI), ES, SCB, CONFIDENTIALITY, OFFSET and the SCI of its SC, the AN (ENCODING_AN) and the suite of the SA in slot 4s + AN. The register block announces an accepted SA_COMMIT one cycle before it copies the tables, so the decision in cycle r - 1 already sees the tables of cycle r. The frame is built with exactly those values, even when a table commit follows before it has left. The scheduler uses the same values for the wire length, the gate check, the too-long test, the end bound at the launch barrier, the shaper charge and the NO_SA decision. The frame has a usable SA when, in cycle r, its SC has ENABLE set and the SA of that AN has IN_USE set, and the TX_PN_EXHAUSTED bit of that SA is clear in cycle r - 1. Otherwise it completes as NO_SA in the decision of cycle r - 1.
 
 The active tables show an SA_COMMIT from cycle w + 2, where w is the cycle of the last address or data handshake of its write. A commit therefore applies whole to every frame released in cycle w + 2 or later, and not at all to a frame released in cycle w + 1 or earlier. In terms of the release cycle r, a commit with its handshake in cycle r - 2 or earlier gives the new settings (or NO_SA), and one in cycle r - 1 or later gives the old settings. A launch-time frame holds the launch barrier for frames of other classes while its SA is usable in the active tables of their release cycle.
 
