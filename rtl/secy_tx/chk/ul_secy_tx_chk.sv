@@ -6,8 +6,11 @@ module ul_secy_tx_chk
     input logic clk,
     input logic rst_n,
     input logic release_valid,
+    input tx_token_t token,
+    input tx_sc_t tx_sc[TX_SCS],
+    input tx_sa_t tx_sa[TX_SAS],
+    input logic [TX_SAS-1:0] exhausted,
     input logic pn_alloc,
-    input logic sa_usable,
     input logic pins_slot,
     input logic pn_valid,
     input logic read_valid,
@@ -38,9 +41,19 @@ module ul_secy_tx_chk
     end
   end
 
-  // Releases the scheduler may make
+  // Active tables of the release cycle
+  tx_sc_t sc_released;
+  tx_sa_t sa_released;
+  logic   exhausted_released;
+
+  assign sc_released        = tx_sc[token.sc];
+  assign sa_released        = tx_sa[{token.sc, token.an}];
+  assign exhausted_released = exhausted[{token.sc, token.an}];
+
+  // Releases the scheduler may make: a usable SA in the release cycle
   a_sa_usable :
-  assert property (@(posedge clk) disable iff (!rst_n) pn_alloc |-> sa_usable);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pn_alloc |-> sc_released.enable && sa_released.in_use && !exhausted_released);
 
   a_release_on_slot :
   assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> pins_slot);
