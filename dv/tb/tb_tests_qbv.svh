@@ -936,9 +936,10 @@
   // Checks
   // ---------------------------------------------------------------------
   // Launch position of a launch time. A backward step or a set repeats time, and a frame
-  // decided before the step's request leaves at the first occurrence of its launch time.
-  function automatic void qbv_position(mtime_t launch, output longint sfd_cycle, output int lane,
-                                       output bit first);
+  // decided before the step's request leaves at the first occurrence of its launch time. A frame
+  // posted after the step's write can only leave at the last occurrence.
+  function automatic void qbv_position(mtime_t launch, longint posted, output longint sfd_cycle,
+                                       output int lane, output bit first);
     launch_position(clock_model, launch, rate10, tb_top.pcs_tx.phase0, sfd_cycle, lane);
     first = 0;
     foreach (qbv_adjustments[k]) begin
@@ -947,6 +948,7 @@
       int early_lane;
       a = qbv_adjustments[k];
       if (a.kind == "rate" || sfd_cycle - longint'(AHEAD_CYCLES) < a.ahead_cycle) continue;
+      if (posted >= a.write_cycle) continue;
       qbv_replay(k, -1);
       launch_position(clock_model, launch, rate10, tb_top.pcs_tx.phase0, early_cycle, early_lane);
       qbv_replay(qbv_adjustments.size(), 0);
@@ -973,7 +975,7 @@
       string key;
       p = qbv_frames[i].post;
       if (!p.done || !p.launch || p.status != TX_ST_OK) continue;
-      qbv_position(p.launch_time, sfd_cycle, lane, first);
+      qbv_position(p.launch_time, p.post_cycle, sfd_cycle, lane, first);
       if (!first) continue;
       key = $sformatf("%h", p.cpl_time);
       if (by_time.exists(key) && (by_time[key].sfd_cycle != sfd_cycle || by_time[key].sfd_lane != lane)) begin
@@ -1064,7 +1066,7 @@
         mtime_t sfd;
         mtime_t start;
         longint report_cycle;
-        qbv_position(p.launch_time, sfd_cycle, lane, first);
+        qbv_position(p.launch_time, p.post_cycle, sfd_cycle, lane, first);
         report_cycle = sfd_cycle - longint'(TX_LATENCY) - QBV_REPORT_AGE;
         sfd = position_sfd(clock_model, sfd_cycle, lane, rate10);
         start = position_start(clock_model, sfd_cycle, lane, rate10, tb_top.pcs_tx.phase0);
