@@ -46,6 +46,16 @@ def slack(value, path):
     return float(value)
 
 
+def port_path(text, name, path):
+    (rest,) = line_field(text, rf"^{name} (.+)$", path)
+    fields = rest.split()
+    if fields[1:] == ["none"]:
+        raise ReportError(f"no timed {name} path in {path}")
+    if len(fields) != 5:
+        raise ReportError(f"unreadable line '{name} {rest}' in {path}")
+    return {"slack": float(fields[1]), "start": fields[2], "end": fields[3], "cells": int(fields[4])}
+
+
 def unit_result(run_dir, need_equivalence):
     # Find the one design of the run
     designs = sorted((run_dir / "logs" / PLATFORM).glob("*/base"))
@@ -73,6 +83,9 @@ def unit_result(run_dir, need_equivalence):
     (hold,) = line_field(signoff, r"^hold_slack BC (\S+)$", signoff_path)
     (setup_fast,) = line_field(signoff, r"^setup_slack BC (\S+)$", signoff_path)
     (hold_slow,) = line_field(signoff, r"^hold_slack WC (\S+)$", signoff_path)
+    ports = {name: port_path(signoff, name, signoff_path)
+             for name in ("input_setup", "output_setup", "input_hold", "output_hold")}
+    (hold_buffers,) = line_field(signoff, r"^hold_buffers (\d+)$", signoff_path)
     (unrouted,) = line_field(signoff, r"^unrouted_nets (\d+)$", signoff_path)
     die_x, die_y = line_field(signoff, r"^die_um ([\d.]+) ([\d.]+)$", signoff_path)
 
@@ -96,6 +109,8 @@ def unit_result(run_dir, need_equivalence):
         "hold": slack(hold, signoff_path),
         "setup_fast": slack(setup_fast, signoff_path),
         "hold_slow": slack(hold_slow, signoff_path),
+        "ports": ports,
+        "hold_buffers": int(hold_buffers),
         "equivalence": equivalence,
         "runtime": int(runtime),
     }
@@ -115,9 +130,26 @@ def list_table(results):
     rows = [header]
     for result in results:
         rows.append((result["top"], f"{result['cells']:,}", result["die"], result["utilization"],
-                     str(result["drc"]), str(result["unrouted"]), f"{result['setup']:+.1f} ps",
-                     f"{result['hold']:+.1f} ps", result["equivalence"],
+                     str(result["drc"]), str(result["unrouted"]), f"{result['setup']:+,.1f} ps",
+                     f"{result['hold']:+,.1f} ps", result["equivalence"],
                      f"{result['runtime'] // 60} min {result['runtime'] % 60} s"))
+    for row in rows:
+        lines.append(f"   * - {row[0]}")
+        lines.extend(f"     - {value}" for value in row[1:])
+    return "\n".join(lines)
+
+
+def port_table(results):
+    header = ("Unit", "Input setup (WC)", "Output setup (WC)", "Input hold (BC)",
+              "Output hold (BC)", "Hold buffers")
+    lines = [".. list-table::", "   :header-rows: 1", ""]
+    rows = [header]
+    for result in results:
+        ports = result["ports"]
+        rows.append((result["top"],
+                     *(f"{ports[name]['slack']:+,.1f} ps" for name in
+                       ("input_setup", "output_setup", "input_hold", "output_hold")),
+                     f"{result['hold_buffers']:,}"))
     for row in rows:
         lines.append(f"   * - {row[0]}")
         lines.extend(f"     - {value}" for value in row[1:])
@@ -148,17 +180,29 @@ def main():
         return 1
 
     print(list_table(results))
+    print()
+    print(port_table(results))
 
     # Check the layout goals
     failed = [result["top"] for result in results if not passes(result)]
     for result in results:
         state = "meets" if passes(result) else "FAILS"
         print(f"pnr_table: {result['top']} {state}: {result['drc']} DRC violations, "
-              f"{result['unrouted']} unrouted nets, setup {result['setup']:+.1f} ps at WC, "
-              f"hold {result['hold']:+.1f} ps at BC, equivalence {result['equivalence']}")
+              f"{result['unrouted']} unrouted nets, setup {result['setup']:+,.1f} ps at WC, "
+              f"hold {result['hold']:+,.1f} ps at BC, equivalence {result['equivalence']}")
         # Note the other two checks, which the goals leave out
-        print(f"pnr_table: {result['top']} also: setup {result['setup_fast']:+.1f} ps at BC, "
-              f"hold {result['hold_slow']:+.1f} ps at WC")
+        print(f"pnr_table: {result['top']} also: setup {result['setup_fast']:+,.1f} ps at BC, "
+              f"hold {result['hold_slow']:+,.1f} ps at WC, {result['hold_buffers']:,} hold buffers")
+        for name, port in result["ports"].items():
+            print(f"pnr_table: {result['top']} worst {name.replace('_', ' ')}: "
+                  f"{port['slack']:+,.1f} ps from {port['start']} to {port['end']}, "
+                  f"{port['cells']} cells between")
+
+    # Give the least slack of the other two checks over every unit
+    if results:
+        print(f"pnr_table: least over all units: setup "
+              f"{min(result['setup_fast'] for result in results):+,.1f} ps at BC, hold "
+              f"{min(result['hold_slow'] for result in results):+,.1f} ps at WC")
     if args.check and failed:
         return 1
     return 0
