@@ -1157,7 +1157,7 @@ The table gives the arithmetic of the streams that the tests measure. It counts 
      - 200 ns to 1 us
      - 0.67 us
      - 12.6
-     - no, see below
+     - see below
    * - 85 % 64-byte inline frames, 15 % random gathered frames as above with one read per descriptor
      - 1.46
      - 257
@@ -1214,17 +1214,17 @@ The figures are computed from the layout of each stream, not measured, except th
      - Largest loss
      - Rate over the window
    * - 70 % 64-byte inline frames
-     - 3
-     - 1 to 4
-     - 476 to 1,416
-     - 632
-     - 24.74 to 24.98 Gb/s
+     - 0
+     - 0
+     - 0
+     - 0
+     - 24.97 to 24.98 Gb/s
    * - 85 % 64-byte inline frames
-     - 7
-     - 1 to 4
-     - 352 to 2,220
-     - 876
-     - 24.51 to 24.99 Gb/s
+     - 9
+     - 1 to 5
+     - 196 to 2,456
+     - 1,456
+     - 24.46 to 24.99 Gb/s
    * - Periods of 15 inline frames and one of 1,996 bytes, 200 ns to 1 us
      - 0
      - 0
@@ -1233,12 +1233,12 @@ The figures are computed from the layout of each stream, not measured, except th
      - 25.00 Gb/s
    * - The same at 1 us
      - 10
-     - 6 to 9
-     - 4,360 to 12,348
-     - 5,704
-     - 22.97 to 24.25 Gb/s
+     - 4 to 13
+     - 5,780 to 10,688
+     - 5,688
+     - 23.24 to 24.01 Gb/s
 
-These streams have an N of at most 16 and still lose start positions, so the rule above does not hold for them. The losses fall 1,580 to 20,372 cycles after the first TAIL write, each before a gathered frame. A class queue holds 16 records, so such a frame is admitted with at most 15 short frames (0.54 us of wire time) ahead of it in its class, while its reads and its drain into the page store take up to 1.39 us at 1 us. The frames of the other class cover the rest only while that class is not waiting for a gathered frame of its own. The rate over the window counts each frame's wire bytes without the rounding of its start to lane 0 or 4, so a stream at line rate shows slightly less than 25 Gb/s.
+The 85 % stream and the periodic stream at 1 us have an N of at most 16 and still lose start positions, so the rule above does not hold for them. The losses fall 1,477 to 20,804 cycles after the first TAIL write, each before a gathered frame. The 70 % stream lost no position at these seeds, but its gathered frames meet the same limit, so the rule is not promised for it either. A class queue holds 16 records, so such a frame is admitted with at most 15 short frames (0.54 us of wire time) ahead of it in its class, while its reads and its drain into the page store take up to 1.39 us at 1 us. The frames of the other class cover the rest only while that class is not waiting for a gathered frame of its own. The rate over the window counts each frame's wire bytes without the rounding of its start to lane 0 or 4, so a stream at line rate shows slightly less than 25 Gb/s.
 
 A 64-byte frame in a gather buffer needs 1.25 reads for 112 wire bytes (N = 23.4 at 200 ns to 1 us), so send short frames inline.
 
