@@ -9,7 +9,8 @@ Failing tests
 - ``launch_train_25g`` (``dv/known_failing.list``) posts 24 MACsec frames of FRAME_LEN 1,996 on one launch-time class, with launch times 0.70 us apart and a fixed read latency of 1 us. "Limits of the pool" in the specification allows such a train one launch about every 0.68 us, but 7 of the 24 frames complete as LATE at the list seed (``make test TEST=launch_train_25g SEED=160``), and 4 to 10 at seeds 163 to 168 on the simulator. On Verilator (``SIM=verilator make test TEST=launch_train_25g SEED=160``) the test stops at its first error, which is the same LATE frame (cookie 5). The testbench places each gather buffer after a random gap of up to 63 bytes, so about every other buffer crosses a 4 KB boundary and takes 9 reads instead of 8. The reads of consecutive frames overlap in time, and the DMA issues at most 16 reads at a time. The LATE frames at the list seed take 8 to 10 reads, and the memory's read log shows the reads of each issued over 171 to 355 cycles instead of at once, so its last beat comes too late for the frame to reach the store before its launch position. With every buffer aligned to 256 or 2,048 bytes (``+gather_align=256``) all 24 frames complete OK at 0.70 us, and also at 0.66 us. The 0.68 us figure of the specification counts one read round trip from the admission of a frame to its last beat. Not fixed.
 - ``gcl_pool_close`` fails at seeds 171 to 175 on the simulator and at seed 171 on the Verilator build (``make test TEST=gcl_pool_close SEED=171``). Two gated classes that waited at the launch barrier of a higher class hold the whole pool while their gates are closed, and a class that streams 1,996-byte frames at a fixed read latency of 1 us meanwhile reaches 6.83 Gb/s, one frame every 2.365 us. "Limits of the pool" in the specification gives about 8.0 Gb/s from a frame life of about 2.05 us, and the test accepts down to 7.51 Gb/s. The measured period is close to that frame life plus the 126 beats (about 0.32 us) of the eight reads of a frame, which share one read data channel. Whether the specification or the design changes is not decided, so you should plan on about 6.8 Gb/s for such a stream.
 - ``gate_closed_long`` fails at seeds 172, 174 and 175 on the simulator and at seed 172 on the Verilator build (``make test TEST=gate_closed_long SEED=172``). A class streams 1,996-byte frames at a fixed read latency of 1 us, and the ring of a class whose gate closes for 100 us is started with 127 frames 0.5 us after it. About 5.4 to 5.7 us after its TAIL write, which is after its start-up interval of 3.61 us, the stream leaves 1,588 bytes of idle wire at seed 172, and 36 bytes after the next frame (1,916 and 1,004 bytes at seeds 174 and 175, and 2,392 bytes on the Verilator build at seed 172, which also loses 60 bytes after its second frame), and it then runs at line rate to the end of the closed interval. The specification leaves the stream its 40 pages here, so the read IDs that the descriptor prefetches and data reads of the gated ring take during the first round trips of the stream are the likely cause. The test does not measure them. The start-up interval of "Transmit reads and line rate" counts the reads of the stream alone, and whether the specification or the design changes is not decided. If you start a gated ring next to a stream, expect the stream to lose up to about one frame time once.
-- ``throughput`` fails at seed 111 on Verilator, a seed that is run outside CI (``make test SIM=verilator TEST=throughput SEED=111``). Its random-length stream took 29,223 cycles where the start positions of its frames allow 29,213 (24.965 Gb/s), all lost in one gap of 10 cycles before the 1,923-byte frame that follows the first measured frame, 1,626 cycles after the TAIL write. The rings of the stream last carried the inline frames of the test's 64-byte phase, so they do not count as gathered rings and their descriptor prefetches are not held to 8 read IDs. At the start of the stream the prefetches of rings 0, 1 and 2 took all 16 read IDs, and the stream was limited by read IDs until about 3,000 cycles after the TAIL write, with no frame queued ahead in the page store. The start-up interval of 1,411 cycles in the specification assumes that the first data reads find 8 free IDs, so it does not hold for a stream that starts on rings whose last frames were inline. The cause was found with a trace in a copy of the testbench that is not committed. Whether the specification or the design changes is not decided. Every frame is sent and checked, so no data is lost.
+- ``tx_mix_85`` and ``tx_mix_periodic_1us`` (``dv/known_failing.list``) keep transmit rings 0 and 1 full with streams that mix 64-byte inline frames and long gathered frames, and both lose start positions after the start-up interval, each just before a gathered frame. At seeds 180 to 189 on the simulator the 85 % stream lost 1 to 5 positions at 9 seeds (5 positions and 1,252 bytes at the list seed, ``make test TEST=tx_mix_85 SEED=184``), and the periodic stream at a fixed 1 us lost 4 to 13 positions at every seed. A class queue holds 16 records, so a gathered frame of up to 1,996 bytes is admitted with at most 15 short frames (0.54 us of wire time) ahead of it in its class, while its reads and its drain into the page store take up to 1.39 us at 1 us. With 32 records a class the random streams lost less at their list seeds, but classes of inline frames then took up to 24 pool pages each and ``txdma_rate_mixed`` fell below line rate, so the depth was not changed. The periodic stream at 1 us kept losing positions with 64 records, and its read IDs were nearly always in use. Whether the page store or the specification changes is not decided. The read table of "Transmit reads and line rate" in the specification gives the measured losses. ``tx_mix_70`` (70 % inline) and ``tx_mix_periodic`` (the periodic stream at 200 ns to 1 us) lost no position at these seeds.
+- ``throughput`` fails at seed 111 on Verilator, a seed that is run outside CI (``make test SIM=verilator TEST=throughput SEED=111``). Its random-length stream took 29,223 cycles where the start positions of its frames allow 29,213 (24.965 Gb/s), all lost in one gap of 10 cycles before the 1,923-byte frame that follows the first measured frame, 1,626 cycles after the TAIL write. The rings of the stream last carried the inline frames of the test's 64-byte phase, so they do not count as gathered rings and their descriptor prefetches are not held to 8 read IDs. At the start of the stream the prefetches of rings 0, 1 and 2 took all 16 read IDs, and the stream was limited by read IDs until about 3,000 cycles after the TAIL write, with no frame queued ahead in the page store. The specification gives such a stream, whose rings last carried inline frames, 3,200 cycles to reach line rate, so the test asks more of it than the specification does. The cause was found with a trace in a copy of the testbench that is not committed. Whether the specification or the design changes is not decided. Every frame is sent and checked, so no data is lost.
 
 Frame preemption not yet built
 ------------------------------
@@ -37,7 +38,7 @@ Limits of the design
 - After a step or set while a list runs, the fall of the gate-list settling flag is bounded (384 cycles) but not given to the cycle, so the outcomes of Qbv classes in that time are not defined exactly. A window that is open across the cycle start at which the engine ends its catch-up opens at that cycle start, so a frame whose /S/ lies before it waits or completes as GATE, also after settling has fallen.
 - The transmit DMA has 16 read IDs, so a stream that needs N reads in flight with N above 16 (see "Transmit reads and line rate" in the specification) runs at 25 Gb/s x 16 / N at most. Random frames of 64 to 1,996 bytes in 1 to 4 unaligned buffers need N = 19.0 at a fixed latency of 1 us and run at 21.0 Gb/s at most, and N = 11.9 at the random latency of 200 ns to 1 us that the block is specified for. These figures are computed from the stream layout, not measured.
 - Descriptor prefetches of gathered rings hold at most 8 read IDs (see "Transmit reads and line rate"). Aligned 256-byte frames at a fixed 1 us, which need 1.25 reads a frame, therefore deliver 26.7 Gb/s at worst over seeds 23 and 101 to 110 on both simulators on the release RTL (``make test TEST=txdma_rate_blocks_256_1us SEED=110``). This is above line rate but about 2 Gb/s below what the same test gave without the bound, in a run on earlier RTL. The hold was kept because the start-up interval of the specification counts one descriptor round trip for the first block of each ring.
-- A transmit stream loses start positions while the read path fills after an idle period. ``throughput`` therefore measures each stream from the first frame whose /S/ lies at least 1,411 cycles (the start-up interval of "Transmit reads and line rate" in the specification) after the first TAIL write. Inside that interval the random-length stream lost up to 638 cycles at seed 105 on the simulator, as counted on earlier RTL by a monitor in a copy of the testbench that is not committed. No committed test measures that loss. After the interval ``throughput`` lost no start position at seeds 7 and 101 to 120 on the simulator and at the same seeds but 111 on Verilator, on the release RTL (``make test TEST=throughput SEED=101`` and so on, and the same with ``SIM=verilator``).
+- A transmit stream loses start positions while the read path fills after an idle period. ``throughput`` therefore measures each stream from the first frame whose /S/ lies at least 1,411 cycles (the start-up interval of "Transmit reads and line rate" in the specification) after the first TAIL write. That interval is the one that the specification gives for streams of gathered frames, so the test holds its 64-byte inline stream to a shorter interval than the specification's 3,200 cycles. Inside that interval the random-length stream lost up to 638 cycles at seed 105 on the simulator, as counted on earlier RTL by a monitor in a copy of the testbench that is not committed. No committed test measures that loss. After the interval ``throughput`` lost no start position at seeds 7 and 101 to 120 on the simulator and at the same seeds but 111 on Verilator, on the release RTL (``make test TEST=throughput SEED=101`` and so on, and the same with ``SIM=verilator``).
 - The page store never takes back the pages of an admitted frame, so the shares of "Page store" in the specification bound what a class takes, not what it keeps. A gated class that waits only for the wire or a higher class while its gate is open is not held, and it can carry up to 32 pool pages into its closed interval. Two such classes can hold the whole pool for that interval, and a class that streams meanwhile has its own 8 pages (about 8 Gb/s at a 1 us read latency). ``gcl_pool_close`` measures this case and finds less than that estimate (see "Failing tests").
 - A train of 1,996-byte launch-time frames keeps at most 24 pages under the timed share of the page store, which allows one launch about every 0.68 us at a 1 us read latency, so closer launch times can complete as LATE. ``launch_train_close_25g`` sends such a train 0.66 us apart at a fixed 1 us and logs the frames that complete as LATE. On the simulator it logged 15 of 24 at its list seed (``make test TEST=launch_train_close_25g SEED=161``) and 10 to 14 at seeds 163 to 168, and on Verilator 12 at the list seed.
 - A shaped class is always held and keeps at most 16 pages, which sustain about 16 Gb/s of 1,996-byte frames at a 1 us read latency. With seven classes held, a streaming class also has 16 pages (about 16 Gb/s).
@@ -57,6 +58,9 @@ Verification gaps
 - Mutant row 36 (``ul_txsched_gcl_change``) is waived, with its reason in ``dv/mutants/waived.tsv``. Its fault makes a change time known 69 cycles later, within the 420-cycle bound of the specification, which no test from the model can observe. Rows 23 and 27 (``ul_secy_rx_parse``) change the parse state only between frames, where the receive MAC delivers no word, so a bound assertion on the parse state catches them and not a difference at the ports.
 - Five mutant rows of unit ``secy_rx`` (32, 33, 39, 42 and 43) lie in the counter bank that ``ul_secy_rx`` instantiates and are caught by the ``lib_cnt_bank`` tests, but no row lies in the counter event logic of ``ul_secy_rx`` itself. The top-level counter tests of ``dv/tests/regress/top_cnt.list`` compare its counters with the model.
 - The 16-bit Karatsuba split is proved only by ``dv/formal/gcm/gcm_kara16.sby``. No bound assertion checks the split alone in simulation, where ``a_product`` of ``ul_gf128_mul_chk`` checks the whole 128-bit product that the split builds.
+- The handshake checks of ``ul_rxdma_chk`` that hold across an RX soft reset (``a_aw_stable``, ``a_w_stable``, ``a_ar_stable`` and ``a_rd_stable``) are not reached by any test with a request waiting at the clear. ``rx_soft_reset_read`` places the clear on a receive buffer read at its list seed (2 of its 32 trials) and fails if none of its trials does, so another seed can make it fail without a fault.
+- ``launch_train_25g`` stops at its first LATE frame on Verilator, so the ring order and decode checks that follow it in the test run only on the simulator.
+- The unit testbench of the gate-list engine leaves 2 us after a cut cycle shorter than GCL_MIN_CYCLE_NS out of its exact checks of closes and openings, and checks only that a gate the model holds open reads open there. ``gcl_change_short_cut`` checks the frames of that span at the top level.
 - ``dv/coverage/exclusions.txt`` holds no exclusion, so ``make coverage`` counts unreachable code as uncovered, such as the ``rcon`` function of ``ul_aes_stage``, which runs only at elaboration, and the ``default`` arms of complete state cases.
 - The credit limits of shaper 1 are reached only by the unit test ``txsched_cbs_limits``, not at the top level.
 - No top-level test runs the page store with seven held classes, and only ``gcl_pool_close`` runs gated classes that carry pool pages into their closed interval. The unit test ``txbuf_held_share`` runs one to seven held classes next to a streaming class. The rates of the page store limits above that name no test are estimates from the frame life at a 1 us read latency, not measurements.
@@ -78,7 +82,8 @@ Verification gaps
 Tool and flow points
 --------------------
 
-- Layout is unit by unit. ul_top is synthesized and timed but not laid out, and each unit's ports are timed with a minimum delay of 0 ps against the clock pin of one of the unit's own flip-flops, which stands for a far-side register on a balanced top-level tree, so hold across unit boundaries and the skew between units are checked by no layout.
+- Layout is unit by unit. ul_top is synthesized and timed but not laid out, and each unit's ports are timed with a maximum delay of 512 ps and a minimum delay of 0 ps against the clock pin of one of the unit's own flip-flops, which stands for a far-side register on a balanced top-level tree, so hold across unit boundaries and the skew between units are checked by no layout.
+- Some units have combinational paths from an input port to an output port (ul_gcm from ``key_port.wr_req`` and ``rx_ks.start`` to ``key_port.wr_grant``, ul_txdma from ``cfg.txc_size`` to ``tx_cpl.ready``, ul_phc from the clock register writes to ``cfg.phc_busy``, ul_txmac from ``cfg.rate_10g`` to ``xgmii_tx_valid``, and ul_secy_tx from ``release_bus.token`` to ``ks.start_pn``). Each unit's layout gives such a path the 512 ps budget of a registered far side, so a chain of them across units is timed only by ``make synth_top``.
 - The router's own DRC count is the only rule check of the layouts. No KLayout DRC or LVS of the GDS is run, because the ASAP7 platform has no sign-off deck beyond the flow's.
 - Hold repair adds 415 to 6,037 buffers a unit in the release run of ``make pnr`` (2,836 in ul_csr, 6,037 in ul_txsched). An earlier analysis of ul_csr found them on short input paths, because each unit is timed against a far-side register on its own clock tree, so an input path must cover the hold time, the uncertainty and the repair margin by itself. A top-level layout with one balanced tree would likely need fewer, and none was run.
 - The equivalence proofs start from a two-cycle reset with the registers free, and the macros are boxes compared at their pins, so their contents are not covered.
