@@ -85,7 +85,7 @@ Tool and flow points
 - Layout is unit by unit. ul_top is synthesized and timed but not laid out, and each unit's ports are timed with a maximum delay of 512 ps and a minimum delay of 0 ps against the clock pin of one of the unit's own flip-flops, which stands for a far-side register on a balanced top-level tree, so hold across unit boundaries and the skew between units are checked by no layout.
 - Some units have combinational paths from an input port to an output port (ul_gcm from ``key_port.wr_req`` and ``rx_ks.start`` to ``key_port.wr_grant``, ul_txdma from ``cfg.txc_size`` to ``tx_cpl.ready``, ul_phc from the clock register writes to ``cfg.phc_busy``, ul_txmac from ``cfg.rate_10g`` to ``xgmii_tx_valid``, and ul_secy_tx from ``release_bus.token`` to ``ks.start_pn``). Each unit's layout gives such a path the 512 ps budget of a registered far side, so a chain of them across units is timed only by ``make synth_top``.
 - The router's own DRC count is the only rule check of the layouts. No KLayout DRC or LVS of the GDS is run, because the ASAP7 platform has no sign-off deck beyond the flow's.
-- Hold repair adds 415 to 6,037 buffers a unit in the release run of ``make pnr`` (2,836 in ul_csr, 6,037 in ul_txsched). An earlier analysis of ul_csr found them on short input paths, because each unit is timed against a far-side register on its own clock tree, so an input path must cover the hold time, the uncertainty and the repair margin by itself. A top-level layout with one balanced tree would likely need fewer, and none was run.
+- Hold repair adds 433 to 4,967 buffers a unit in the current run of ``make pnr`` (3,056 in ul_csr, 4,967 in ul_txsched). An earlier analysis of ul_csr found them on short input paths, because each unit is timed against a far-side register on its own clock tree, so an input path must cover the hold time, the uncertainty and the repair margin by itself. A top-level layout with one balanced tree would likely need fewer, and none was run.
 - The equivalence proofs start from a two-cycle reset with the registers free, and the macros are boxes compared at their pins, so their contents are not covered.
 - ``make coverage`` leaves out the 47 tests of ``dv/coverage/skip.list``, which repeat a scenario of a kept test at another seed, rate offset or link rate, or measure a rate, so that ``.ci/run`` fits its budget of 150 CPU minutes. The release runs took 134 and 141 CPU minutes, and 72 minutes on two cores (step times in the README), more than the half hour that CI aims at. With every test the coverage step took about 7,500 CPU s instead of 5,450, and it covered 2 more lines (6,566 of 6,617) and 2 more branches (2,083 of 2,106), as read from one run of every test on Verilator on the release RTL, its data merged with and without the skip list. The Verilator build runs about 2,500 cycles a second whatever the traffic, and the ``tb_top`` build alone takes about 1,250 to 1,400 CPU s.
 - The include fragments (``.svh``) are left out of ``make format`` and its check, because the formatter reads each file alone and would take away the indentation of the module body they belong to.
