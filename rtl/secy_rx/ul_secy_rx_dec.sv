@@ -154,14 +154,6 @@ module ul_secy_rx_dec
   assign step = word_valid && decidable && (!need_half || ks_block_valid);
   assign word_pop = step;
 
-  function automatic logic [127:0] to_block(logic [7:0] bytes[16]);
-    logic [127:0] block;
-    for (int i = 0; i < 16; i++) begin
-      block[127-8*i-:8] = bytes[i];
-    end
-    return block;
-  endfunction
-
   // Frame-end ICV from the last three words
   logic [ 63:0] prev1;
   logic [ 63:0] prev2;

@@ -156,14 +156,6 @@ module ul_secy_rx_ghfeed
   logic [ 13:0] len_a_bits;
   logic [ 13:0] len_c_bits;
 
-  function automatic logic [127:0] to_block(logic [7:0] bytes[16]);
-    logic [127:0] block;
-    for (int i = 0; i < 16; i++) begin
-      block[127-8*i-:8] = bytes[i];
-    end
-    return block;
-  endfunction
-
   function automatic logic [127:0] to_block_low(logic [7:0] bytes[24]);
     logic [127:0] block;
     for (int i = 0; i < 16; i++) begin

@@ -81,4 +81,13 @@ package ul_secy_rx_pkg;
     return result;
   endfunction
 
+  // Pack 16 bytes into an engine block, byte 0 in the top bits
+  function automatic logic [127:0] to_block(logic [7:0] bytes[16]);
+    logic [127:0] block;
+    for (int i = 0; i < 16; i++) begin
+      block[127-8*i-:8] = bytes[i];
+    end
+    return block;
+  endfunction
+
 endpackage
