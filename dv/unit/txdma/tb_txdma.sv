@@ -933,7 +933,7 @@ module tb_txdma;
   // ------------------------------------------------------------------
   // Line-rate sink: class queues drained in strict priority
   // ------------------------------------------------------------------
-  localparam int unsigned SINK_QUEUE_FRAMES = 16;
+  localparam int unsigned SINK_QUEUE_FRAMES = 32;
   localparam int unsigned SINK_HELD_SHARE = 8;
   localparam int unsigned SINK_OPEN_SHARE = 32;
   localparam int unsigned WIRE_OVERHEAD = SECTAG_BYTES + SCI_BYTES + ICV_BYTES + FCS_BYTES +

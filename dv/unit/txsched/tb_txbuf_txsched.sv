@@ -11,7 +11,7 @@ module tb_txbuf_txsched;
   localparam int unsigned PERIOD_10G = 10;
   localparam int unsigned SFD_REPORT_DELAY = 1;
   localparam int unsigned OPEN_SHARE = 32;
-  localparam int unsigned CLASS_RECORDS = 16;
+  localparam int unsigned CLASS_RECORDS = 32;
   localparam int unsigned POOL_UNIT_PAGES = 4;
   localparam int unsigned READ_BEATS_CYCLES = 27;
   localparam int unsigned FREE_SLACK = 16;
