@@ -32,10 +32,12 @@ module ul_txdma
   logic        [                 PF_BLOCK_W-1:0] entry_block        [NUM_CLASSES];
   logic        [                 PF_ENTRY_W-1:0] entry_slot         [NUM_CLASSES];
   logic        [                NUM_CLASSES-1:0] entry_error;
+  logic        [           PF_ENTRY_COUNT_W-1:0] entry_run          [NUM_CLASSES];
   logic        [                 RING_IDX_W-1:0] ring_head          [NUM_CLASSES];
   logic                                          pop_valid;
   logic        [                    CLASS_W-1:0] pop_ring;
   logic        [                NUM_CLASSES-1:0] ring_hold;
+  logic        [                NUM_CLASSES-1:0] ring_short;
 
   // Prefetch store
   logic                                          pf_wr_en;
@@ -150,9 +152,11 @@ module ul_txdma
       .entry_block (entry_block),
       .entry_slot  (entry_slot),
       .entry_error (entry_error),
+      .entry_run   (entry_run),
       .pop_valid   (pop_valid),
       .pop_ring    (pop_ring),
       .ring_hold   (ring_hold),
+      .ring_short  (ring_short),
       .admit_valid (cmd_push),
       .admit_ring  (cmd_in.ring),
       .admit_gather(gather_push),
@@ -183,10 +187,12 @@ module ul_txdma
       .entry_block (entry_block),
       .entry_slot  (entry_slot),
       .entry_error (entry_error),
+      .entry_run   (entry_run),
       .ring_head   (ring_head),
       .pop_valid   (pop_valid),
       .pop_ring    (pop_ring),
       .ring_hold   (ring_hold),
+      .ring_short  (ring_short),
       .launch_ok   (cfg.launch_enable),
       .rsv_valid   (page.rsv_valid),
       .rsv_class   (page.rsv_class),

@@ -9,14 +9,16 @@ module ul_txdma_parse
     input logic clear,
 
     // Ring entries
-    input  logic [NUM_CLASSES-1:0] entry_ready,
-    input  logic [ PF_BLOCK_W-1:0] entry_block[NUM_CLASSES],
-    input  logic [ PF_ENTRY_W-1:0] entry_slot [NUM_CLASSES],
-    input  logic [NUM_CLASSES-1:0] entry_error,
-    input  logic [ RING_IDX_W-1:0] ring_head  [NUM_CLASSES],
-    output logic                   pop_valid,
-    output logic [    CLASS_W-1:0] pop_ring,
-    output logic [NUM_CLASSES-1:0] ring_hold,
+    input  logic [     NUM_CLASSES-1:0] entry_ready,
+    input  logic [      PF_BLOCK_W-1:0] entry_block[NUM_CLASSES],
+    input  logic [      PF_ENTRY_W-1:0] entry_slot [NUM_CLASSES],
+    input  logic [     NUM_CLASSES-1:0] entry_error,
+    input  logic [PF_ENTRY_COUNT_W-1:0] entry_run  [NUM_CLASSES],
+    input  logic [      RING_IDX_W-1:0] ring_head  [NUM_CLASSES],
+    output logic                        pop_valid,
+    output logic [         CLASS_W-1:0] pop_ring,
+    output logic [     NUM_CLASSES-1:0] ring_hold,
+    output logic [     NUM_CLASSES-1:0] ring_short,
 
     // Admission into the page store
     input  logic [ NUM_CLASSES-1:0] launch_ok,
@@ -102,6 +104,14 @@ module ul_txdma_parse
   logic                                     refused;
   logic         [      BEAT_IN_ENTRY_W-1:0] desc_beat;
 
+  // Entries of the frame against those returned
+  logic         [     PF_ENTRY_COUNT_W-1:0] cur_entries;
+  logic                                     cur_entries_ok;
+  logic                                     offer;
+  logic                                     deferred;
+  logic         [          NUM_CLASSES-1:0] waiting;
+  logic         [     PF_ENTRY_COUNT_W-1:0] waiting_entries    [NUM_CLASSES];
+
   // Choice of the next ring
   logic                                     select_found;
   logic         [              CLASS_W-1:0] select_ring;
@@ -124,12 +134,14 @@ module ul_txdma_parse
   logic         [                      7:0] beat2_flags;
   logic         [         INLINE_BYTES_W:0] beat2_inline_bytes;
   logic         [       INLINE_BEATS_W-1:0] beat2_inline_beats;
+  logic         [     PF_ENTRY_COUNT_W-1:0] beat2_entries;
   logic         [         PAGE_COUNT_W-1:0] beat2_pages;
 
   // Pass over a ring whose class was refused until the class has room for that frame
   always_comb begin
     for (int r = 0; r < NUM_CLASSES; r++) begin
-      admissible[r] = room_record[r] && (!passed[r] || (room_pages[r] >= passed_pages[r]));
+      admissible[r] = room_record[r] && (!passed[r] || (room_pages[r] >= passed_pages[r]))
+                    && !ring_short[r];
     end
   end
 
@@ -163,8 +175,12 @@ module ul_txdma_parse
   // Read beats 2 and 3 first, because they hold every field that the malformed check needs
   assign desc_beat = beat + BEAT_IN_ENTRY_W'(LEN_BEAT);
 
-  // Offer the frame to its class while its last beat is read, and pop the entry only if taken
-  assign rsv_valid = (state == ST_DESC) && (beat == BEAT_IN_ENTRY_W'(DESC_BEATS - 1));
+  // Offer the frame to its class while its last beat is read, and pop the entry only if taken.
+  // An inline frame whose entries have not all returned is put back unoffered, because the
+  // parser would otherwise stop every ring in the middle of it for a read round trip.
+  assign offer = (state == ST_DESC) && (beat == BEAT_IN_ENTRY_W'(DESC_BEATS - 1));
+  assign rsv_valid = offer && cur_entries_ok;
+  assign deferred = offer && !cur_entries_ok;
   assign rsv_class = cur_ring;
   assign rsv_pages = cur_pages;
   assign rsv_timed = cur_timed;
@@ -182,7 +198,7 @@ module ul_txdma_parse
     end else if (state == ST_DESC) begin
       pf_rd_en   = 1'b1;
       pf_rd_addr = {entry_block[cur_ring], entry_slot[cur_ring], desc_beat};
-      pop_valid  = (beat == BEAT_IN_ENTRY_W'(DESC_BEATS - 1)) && rsv_ready;
+      pop_valid  = rsv_valid && rsv_ready;
     end else if (data_issue) begin
       pf_rd_en   = 1'b1;
       pf_rd_addr = {entry_block[cur_ring], entry_slot[cur_ring], beat};
@@ -205,7 +221,7 @@ module ul_txdma_parse
       case (state)
         ST_DESC: begin
           beat <= beat + 1'b1;
-          if (refused) begin
+          if (refused || deferred) begin
             state <= ST_SELECT;
           end else if (beat == BEAT_IN_ENTRY_W'(DESC_BEATS - 1)) begin
             state <= ST_DECIDE;
@@ -296,6 +312,49 @@ module ul_txdma_parse
     end
   end
 
+  // Count the entries of the frame from beat 2, and compare them with the returned entries of
+  // its ring before the offer
+  always_comb begin
+    beat2_entries = PF_ENTRY_COUNT_W'(1);
+    if (beat2_flags[TXD_FLAG_INLINE] && (beat2_num_buffers == '0) && !cur_desc_error) begin
+      beat2_entries = PF_ENTRY_COUNT_W'(1) + PF_ENTRY_COUNT_W'((beat2_inline_bytes + 9'd63) >> 6);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      cur_entries <= PF_ENTRY_COUNT_W'(1);
+      cur_entries_ok <= 1'b0;
+    end else begin
+      if ((read_kind == RD_DESC) && (read_beat == BEAT_IN_ENTRY_W'(LEN_BEAT))) begin
+        cur_entries <= beat2_entries;
+      end
+      cur_entries_ok <= (entry_run[cur_ring] >= cur_entries);
+    end
+  end
+
+  // Keep a deferred ring out of the choice until its entries have returned
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      waiting <= '0;
+      ring_short <= '0;
+      for (int r = 0; r < NUM_CLASSES; r++) begin
+        waiting_entries[r] <= '0;
+      end
+    end else begin
+      for (int r = 0; r < NUM_CLASSES; r++) begin
+        ring_short[r] <= waiting[r] && (entry_run[r] < waiting_entries[r]);
+      end
+      if (deferred) begin
+        waiting[cur_ring] <= 1'b1;
+        waiting_entries[cur_ring] <= cur_entries;
+        ring_short[cur_ring] <= 1'b1;
+      end else if (start) begin
+        waiting[select_ring] <= 1'b0;
+      end
+    end
+  end
+
   // Remember refused rings and the pages they wait for
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -359,7 +418,7 @@ module ul_txdma_parse
       frames_in_flight <= '0;
     end else begin
       frames_in_flight <= frames_in_flight + FLIGHT_W'(start) - FLIGHT_W'(cmd_push)
-                        - FLIGHT_W'(refused);
+                        - FLIGHT_W'(refused) - FLIGHT_W'(deferred);
     end
   end
 

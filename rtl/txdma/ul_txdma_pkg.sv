@@ -18,8 +18,8 @@ package ul_txdma_pkg;
   localparam int unsigned PF_ENTRY_COUNT_W = 3;
   localparam int unsigned PF_DEPTH = PF_BLOCKS * PF_BLOCK_ENTRIES * BEATS_PER_ENTRY;
   localparam int unsigned PF_ADDR_W = $clog2(PF_DEPTH);
-  localparam int unsigned RING_QUEUE_DEPTH = 16;
-  localparam int unsigned RING_QUEUE_W = 4;
+  localparam int unsigned RING_QUEUE_DEPTH = 32;
+  localparam int unsigned RING_QUEUE_W = 5;
 
   // Read staging, 8 KB circular
   localparam int unsigned STAGE_DEPTH = 512;

@@ -31,15 +31,19 @@ module ul_txdma_ring
     input logic [PF_ENTRY_W-1:0] fail_slot,
 
     // Next unconsumed entry of each ring
-    output logic [NUM_CLASSES-1:0] entry_ready,
-    output logic [ PF_BLOCK_W-1:0] entry_block[NUM_CLASSES],
-    output logic [ PF_ENTRY_W-1:0] entry_slot [NUM_CLASSES],
-    output logic [NUM_CLASSES-1:0] entry_error,
-    input  logic                   pop_valid,
-    input  logic [    CLASS_W-1:0] pop_ring,
+    output logic [     NUM_CLASSES-1:0] entry_ready,
+    output logic [      PF_BLOCK_W-1:0] entry_block[NUM_CLASSES],
+    output logic [      PF_ENTRY_W-1:0] entry_slot [NUM_CLASSES],
+    output logic [     NUM_CLASSES-1:0] entry_error,
+    output logic [PF_ENTRY_COUNT_W-1:0] entry_run  [NUM_CLASSES],
+    input  logic                        pop_valid,
+    input  logic [         CLASS_W-1:0] pop_ring,
 
     // Rings passed over by admission fetch no further blocks
     input logic [NUM_CLASSES-1:0] ring_hold,
+
+    // Rings whose next frame needs entries that no returned block holds
+    input logic [NUM_CLASSES-1:0] ring_short,
 
     // Admitted frames, to tell rings whose frames need data reads
     input logic               admit_valid,
@@ -88,6 +92,8 @@ module ul_txdma_ring
 
   // Selection
   logic [     NUM_CLASSES-1:0] ring_empty;
+  logic [     NUM_CLASSES-1:0] ring_starved;
+  logic [     NUM_CLASSES-1:0] ring_needy;
   logic [     NUM_CLASSES-1:0] ring_low;
   logic [     NUM_CLASSES-1:0] ring_waiting;
   logic [     NUM_CLASSES-1:0] eligible;
@@ -176,7 +182,9 @@ module ul_txdma_ring
     empty_rings = '0;
     for (int r = 0; r < NUM_CLASSES; r++) begin
       ring_empty[r] = (queue_count[r] == '0);
-      ring_low[r] = (queue_count[r] <= QUEUE_COUNT_W'(1));
+      ring_needy[r] = ring_short[r] && (filled_count[r] == queue_count[r]);
+      ring_starved[r] = ring_empty[r] || ring_needy[r];
+      ring_low[r] = (queue_count[r] <= QUEUE_COUNT_W'(1)) || ring_needy[r];
       ring_waiting[r] = !ring_empty[r] && (filled_count[r] == '0) && !data_waiting_q;
       empty_rings = empty_rings + BLOCK_COUNT_W'(ring_empty[r]);
     end
@@ -194,8 +202,8 @@ module ul_txdma_ring
       eligible[r] = fetch_enable && cand_work[r] && !just_issued[r] && !ring_hold[r]
                   && (!ring_gather[r] || (gather_room && !ring_waiting[r]))
                   && (queue_count[r] != QUEUE_COUNT_W'(RING_QUEUE_DEPTH))
-                  && (ring_empty[r] || shared_ok);
-      eligible_starved[r] = eligible[r] && ring_empty[r];
+                  && (ring_starved[r] || shared_ok);
+      eligible_starved[r] = eligible[r] && ring_starved[r];
       eligible_low[r] = eligible[r] && ring_low[r];
     end
     for (int r = 0; r < NUM_CLASSES; r++) begin
@@ -243,6 +251,38 @@ module ul_txdma_ring
       entry_ready[r] = !ring_empty[r] && block_filled[entry_block[r]];
       entry_error[r] = entry_failed[entry_block[r]][head_slot[r]];
       ring_head[r]   = head_index[r];
+    end
+  end
+
+  // Count the returned entries from each head, up to one frame of four. The count is a cycle
+  // old, and the parser reads it only for a ring that has not moved its head since.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      for (int r = 0; r < NUM_CLASSES; r++) begin
+        entry_run[r] <= '0;
+      end
+    end else begin
+      for (int r = 0; r < NUM_CLASSES; r++) begin
+        logic [PF_ENTRY_COUNT_W+1:0] run;
+        logic                        gap;
+        run = '0;
+        gap = 1'b0;
+        for (int k = 0; k < PF_BLOCK_ENTRIES; k++) begin
+          logic [RING_QUEUE_W-1:0] slot;
+          logic [  PF_BLOCK_W-1:0] block;
+          slot  = queue_rd[r] + RING_QUEUE_W'(k);
+          block = queue[r][slot];
+          if ((QUEUE_COUNT_W'(k) >= queue_count[r]) || !block_filled[block]) begin
+            gap = 1'b1;
+          end
+          if (!gap) begin
+            run = run + (PF_ENTRY_COUNT_W + 2)'(block_entries[block])
+                - ((k == 0) ? (PF_ENTRY_COUNT_W + 2)'(head_slot[r]) : '0);
+          end
+        end
+        entry_run[r] <= (run > (PF_ENTRY_COUNT_W + 2)'(PF_BLOCK_ENTRIES))
+                      ? PF_ENTRY_COUNT_W'(PF_BLOCK_ENTRIES) : PF_ENTRY_COUNT_W'(run);
+      end
     end
   end
 
