@@ -49,7 +49,7 @@ package ul_txdma_pkg;
   localparam int unsigned INLINE_FIFO_DEPTH = 256;
   localparam int unsigned CMD_FIFO_DEPTH = 8;
   localparam int unsigned INFO_FIFO_DEPTH = 32;
-  localparam int unsigned FREE_FIFO_DEPTH = 32;
+  localparam int unsigned FREE_FIFO_DEPTH = 64;
   localparam int unsigned MERGE_INFO_DEPTH = 8;
   // Frames of one class counted per stream, wide enough for every frame in flight
   localparam int unsigned ORDER_MARK_W = 7;
