@@ -66,6 +66,9 @@ bind ul_txdma ul_txdma_chk u_txdma_chk (
     .prefetch_ids   (u_rd.id_prefetch & ~u_rd.id_free),
     .queue_count    (u_ring.queue_count),
     .filled_count   (u_ring.filled_count),
+    .parse_state    (u_parse.state),
+    .parse_beats    (u_parse.beats_left),
+    .parse_ready    (u_parse.entry_ready[u_parse.cur_ring]),
     .cpl_take       (tx_cpl.valid && tx_cpl.ready),
     .cpl_unwritten  (u_cpl.accept_index != u_cpl.tail_index),
     .txc_busy       (cfg.txc_busy)

@@ -86,6 +86,11 @@ module ul_txdma_chk
     input logic [RING_QUEUE_W:0] queue_count [NUM_CLASSES],
     input logic [RING_QUEUE_W:0] filled_count[NUM_CLASSES],
 
+    // Parser state, inline beats left and the next entry of its ring
+    input logic [1:0] parse_state,
+    input logic [3:0] parse_beats,
+    input logic       parse_ready,
+
     // Completion writer status for the ring registers
     input logic cpl_take,
     input logic cpl_unwritten,
@@ -309,6 +314,16 @@ module ul_txdma_chk
           queue_count[r]
       );
   end
+
+  // A frame is offered only with all its entries returned, so the parser never waits inside it
+  localparam logic [1:0] PARSE_DECIDE = 2'd2;
+  localparam logic [1:0] PARSE_DATA = 2'd3;
+
+  parse_entries_in :
+  assert property (@(posedge clk) disable iff (!rst_n || cleared)
+    ((parse_state == PARSE_DATA) || ((parse_state == PARSE_DECIDE) && (parse_beats != '0)))
+      |-> parse_ready)
+  else $error("txdma: parser inside a frame whose next entry has not returned");
 
   // A gathered frame starts only with all its reads returned, so it never waits for data
   gather_data_in :
