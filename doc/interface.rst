@@ -439,9 +439,9 @@ A write response error on a burst of records sets IRQ_TX_CAUSE[1]. Its records a
 Transmit buffering
 ~~~~~~~~~~~~~~~~~~
 
-Frames wait for release in the page store. Each class has 16 records. A record is held by every frame of the class that the DMA has admitted and the scheduler has not yet released or rejected, error records included. Classes are released in strict priority, class 7 highest.
+Frames wait for release in the page store. Each class has 32 records. A record is held by every frame of the class that the DMA has admitted and the scheduler has not yet released or rejected, error records included. Classes are released in strict priority, class 7 highest.
 
-The DMA admits a frame into its class before it issues any read of the frame's buffers. Admission takes one record and the pages of the frame. A class can take the frame when it holds fewer than 16 records and the page rule of "Page store" lets it take the pages. A class that cannot take the next frame of its ring is full. Admission is the only point at which the DMA waits for a class, so every byte the DMA reads has a place in the page store, and ``m_axi_rready`` stays high.
+The DMA admits a frame into its class before it issues any read of the frame's buffers. Admission takes one record and the pages of the frame. A class can take the frame when it holds fewer than 32 records and the page rule of "Page store" lets it take the pages. A class that cannot take the next frame of its ring is full. Admission is the only point at which the DMA waits for a class, so every byte the DMA reads has a place in the page store, and ``m_axi_rready`` stays high.
 
 Ring selection
 ^^^^^^^^^^^^^^
@@ -1091,9 +1091,11 @@ A descriptor with INLINE set and NUM_BUFFERS 0 always occupies 1 + ceil(min(FRAM
 Transmit reads and line rate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The transmit DMA reads descriptors and gather buffers with IDs 0x00 to 0x0F, at most 16 reads at a time, and frees an ID with the last beat of its read. Descriptors are prefetched in blocks of up to four ring entries, one read of up to 256 bytes. A block never crosses a 4 KB boundary or the end of the ring. A ring that still holds more than one unconsumed block is fetched only in whole blocks of four entries, so a ring that software keeps full costs a quarter of a read per entry. Each gather buffer is read in bursts of 16 beats counted from the beat that holds its first byte, and a burst is cut short only at the end of the buffer or at a 4 KB boundary. A buffer of B bytes that starts at byte offset o within a 16-byte beat and crosses no 4 KB boundary therefore takes ceil(ceil((o mod 16 + B) / 16) / 16) reads. A ring counts as gathered while its last admitted frame needs data reads, and from reset or soft reset until it admits its first frame. Descriptor reads issued for gathered rings hold at most 8 IDs in all. A gathered ring whose blocks are all still in flight asks for no further block until one of them returns, unless a data read was offered in the previous cycle, whether or not it was issued in that cycle. The exception is needed because the parser turns returned entries into frames ahead of their data reads, so a ring that software keeps full can have no returned block left while its frames still wait for IDs, and holding it until its next block returns would leave it dry for a round trip. Data reads take a free ID before a prefetch for a ring that holds two or more blocks (counting blocks in flight). While a data read is offered and cannot be issued, such a prefetch is issued only when more than four IDs were free at the start of the previous cycle. A grant or a return in that cycle is not counted, so such a prefetch can leave four IDs free. A prefetch for a ring that holds at most one block alternates with data reads when both wait, so that data reads, however busy, never hold back a ring close to running dry for more than every other free ID.
+The transmit DMA reads descriptors and gather buffers with IDs 0x00 to 0x0F, at most 16 reads at a time, and frees an ID with the last beat of its read. Descriptors are prefetched in blocks of up to four ring entries, one read of up to 256 bytes. A block never crosses a 4 KB boundary or the end of the ring. A ring that still holds more than one unconsumed block is fetched only in whole blocks of four entries (see below for a ring whose next frame waits for entries), so a ring that software keeps full costs a quarter of a read per entry. Each gather buffer is read in bursts of 16 beats counted from the beat that holds its first byte, and a burst is cut short only at the end of the buffer or at a 4 KB boundary. A buffer of B bytes that starts at byte offset o within a 16-byte beat and crosses no 4 KB boundary therefore takes ceil(ceil((o mod 16 + B) / 16) / 16) reads. A ring counts as gathered while its last admitted frame needs data reads, and from reset or soft reset until it admits its first frame. Descriptor reads issued for gathered rings hold at most 8 IDs in all. A gathered ring whose blocks are all still in flight asks for no further block until one of them returns, unless a data read was offered in the previous cycle, whether or not it was issued in that cycle. The exception is needed because the parser turns returned entries into frames ahead of their data reads, so a ring that software keeps full can have no returned block left while its frames still wait for IDs, and holding it until its next block returns would leave it dry for a round trip. Data reads take a free ID before a prefetch for a ring that holds two or more blocks (counting blocks in flight). While a data read is offered and cannot be issued, such a prefetch is issued only when more than four IDs were free at the start of the previous cycle. A grant or a return in that cycle is not counted, so such a prefetch can leave four IDs free. A prefetch for a ring that holds at most one block alternates with data reads when both wait, so that data reads, however busy, never hold back a ring close to running dry for more than every other free ID.
 
 The prefetch store holds 32 blocks. A ring that holds a block gets a further one only while more blocks are free than there are rings that hold none, disabled rings included. Among the rings that may fetch, a ring that holds no block is served first, then a ring that holds exactly one block, and then the other rings, in each group the highest class first. Blocks in flight count as held. The middle group is needed because the read port holds back a prefetch for a ring with two or more blocks while a data read waits. Served by class alone, such a prefetch of a higher ring would stand in front of a ring whose last block is being parsed, and that ring would run dry while a lower ring whose class lacks only a free record keeps taking blocks.
+
+The parser offers a frame for admission only when every entry of the frame has returned, which is its descriptor and, for an inline frame, the ceil(min(FRAME_LEN, 192) / 64) entries that follow it. Otherwise the frame is not offered, HEAD does not move, and the parser passes over the ring until those entries have returned. The parser therefore never waits in the middle of a frame, and a block in flight on one ring never holds up the others. While none of its blocks is in flight, a ring whose next frame waits in this way is served like a ring that holds no block in every rule of this section, except that it is not counted among the rings that hold none. It can therefore take any free block, it is served in the first group, and it is fetched in part blocks.
 
 A gathered frame is written to the page store only when every one of its reads has returned. An inline frame or an error record needs no read and may reach the page store ahead of a gathered frame of another class that waits for its data. Frames of one class always reach the page store in ring order.
 
@@ -1157,14 +1159,14 @@ The table gives the arithmetic of the streams that the tests measure. It counts 
      - 200 ns to 1 us
      - 0.67 us
      - 12.6
-     - see below
+     - yes
    * - 85 % 64-byte inline frames, 15 % random gathered frames as above with one read per descriptor
      - 1.46
      - 257
      - 200 ns to 1 us
      - 0.67 us
      - 11.9
-     - no, see below
+     - yes
    * - Periods of 15 inline frames of FRAME_LEN 64 and one of FRAME_LEN 1,996 in three buffers aligned to 256 bytes (9 data reads)
      - 1.05
      - 233
@@ -1220,11 +1222,11 @@ The figures are computed from the layout of each stream, not measured, except th
      - 0
      - 24.97 to 24.98 Gb/s
    * - 85 % 64-byte inline frames
-     - 9
-     - 1 to 5
-     - 196 to 2,456
-     - 1,456
-     - 24.46 to 24.99 Gb/s
+     - 0
+     - 0
+     - 0
+     - 0
+     - 24.98 to 24.99 Gb/s
    * - Periods of 15 inline frames and one of 1,996 bytes, 200 ns to 1 us
      - 0
      - 0
@@ -1232,13 +1234,13 @@ The figures are computed from the layout of each stream, not measured, except th
      - 0
      - 25.00 Gb/s
    * - The same at 1 us
-     - 10
-     - 4 to 13
-     - 5,780 to 10,688
-     - 5,688
-     - 23.24 to 24.01 Gb/s
+     - 2
+     - 1 to 2
+     - 56 to 1,112
+     - 652
+     - 24.77 to 25.00 Gb/s
 
-The 85 % stream and the periodic stream at 1 us have an N of at most 16 and still lose start positions, so the rule above does not hold for them. The losses fall 1,477 to 20,804 cycles after the first TAIL write, each before a gathered frame. The 70 % stream lost no position at these seeds, but its gathered frames meet the same limit, so the rule is not promised for it either. A class queue holds 16 records, so such a frame is admitted with at most 15 short frames (0.54 us of wire time) ahead of it in its class, while its reads and its drain into the page store take up to 1.39 us at 1 us. The frames of the other class cover the rest only while that class is not waiting for a gathered frame of its own. The rate over the window counts each frame's wire bytes without the rounding of its start to lane 0 or 4, so a stream at line rate shows slightly less than 25 Gb/s.
+The periodic stream at 1 us has an N of 15.0 and still loses start positions at two of these seeds, so the rule above does not hold for it. The losses fall 14,852 to 17,989 cycles after the first TAIL write, each before a 1,996-byte frame. The rate over the window counts each frame's wire bytes without the rounding of its start to lane 0 or 4, so a stream at line rate shows slightly less than 25 Gb/s.
 
 A 64-byte frame in a gather buffer needs 1.25 reads for 112 wire bytes (N = 23.4 at 200 ns to 1 us), so send short frames inline.
 
@@ -1277,7 +1279,7 @@ The interval of 1,411 cycles holds for a stream of gathered frames at the latenc
 Page store
 ~~~~~~~~~~
 
-The transmit page store holds 32 KB as 128 pages of 256 bytes. Every class owns 8 pages (2 KB), which hold one frame of the longest FRAME_LEN, and the other 64 pages form a pool that the classes share. Pages hold frame bytes only. The record of each frame is kept in its class queue, which has 16 records per class.
+The transmit page store holds 32 KB as 128 pages of 256 bytes. Every class owns 8 pages (2 KB), which hold one frame of the longest FRAME_LEN, and the other 64 pages form a pool that the classes share. Pages hold frame bytes only. The record of each frame is kept in its class queue, which has 32 records per class.
 
 The transmit DMA admits a frame into its class before it issues the frame's reads. Admission takes one record and P pages, where P is ceil(FRAME_LEN / 256) for a well-formed descriptor and 0 for a malformed one, whose error record holds no bytes. The store has one admission port (``rsv_valid``, ``rsv_class``, ``rsv_pages`` and ``rsv_ready`` of ``ul_page_if``), so two classes never ask in the same cycle, and it answers in the cycle of the request. A refused request is withdrawn.
 
