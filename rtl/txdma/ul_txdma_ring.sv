@@ -182,7 +182,6 @@ module ul_txdma_ring
     empty_rings = '0;
     for (int r = 0; r < NUM_CLASSES; r++) begin
       ring_empty[r] = (queue_count[r] == '0);
-      ring_needy[r] = ring_short[r] && (filled_count[r] == queue_count[r]);
       ring_starved[r] = ring_empty[r] || ring_needy[r];
       ring_low[r] = (queue_count[r] <= QUEUE_COUNT_W'(1)) || ring_needy[r];
       ring_waiting[r] = !ring_empty[r] && (filled_count[r] == '0) && !data_waiting_q;
@@ -383,6 +382,18 @@ module ul_txdma_ring
         end else if (remove && !add) begin
           filled_count[r] <= filled_count[r] - 1'b1;
         end
+      end
+    end
+  end
+
+  // Mark a ring whose next frame waits for entries while none of its blocks is in flight. The
+  // mark is a cycle late, and the cycle after an issue is covered by just_issued.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      ring_needy <= '0;
+    end else begin
+      for (int r = 0; r < NUM_CLASSES; r++) begin
+        ring_needy[r] <= ring_short[r] && (filled_count[r] == queue_count[r]);
       end
     end
   end
