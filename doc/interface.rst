@@ -1234,13 +1234,13 @@ The figures are computed from the layout of each stream, not measured, except th
      - 0
      - 25.00 Gb/s
    * - The same at 1 us
-     - 2
+     - 3
      - 1 to 2
-     - 56 to 1,112
-     - 652
-     - 24.77 to 25.00 Gb/s
+     - 48 to 960
+     - 828
+     - 24.80 to 25.00 Gb/s
 
-The periodic stream at 1 us has an N of 15.0 and still loses start positions at two of these seeds, so the rule above does not hold for it. The losses fall 14,852 to 17,989 cycles after the first TAIL write, each before a 1,996-byte frame. The rate over the window counts each frame's wire bytes without the rounding of its start to lane 0 or 4, so a stream at line rate shows slightly less than 25 Gb/s.
+The periodic stream at 1 us has an N of 15.0 and still loses start positions at three of these seeds, so the rule above does not hold for it. The losses fall 14,829 to 17,991 cycles after the first TAIL write, each before a 1,996-byte frame. The rate over the window counts each frame's wire bytes without the rounding of its start to lane 0 or 4, so a stream at line rate shows slightly less than 25 Gb/s.
 
 A 64-byte frame in a gather buffer needs 1.25 reads for 112 wire bytes (N = 23.4 at 200 ns to 1 us), so send short frames inline.
 
