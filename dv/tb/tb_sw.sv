@@ -43,6 +43,10 @@ module tb_sw
   int gather_align = 0;
   // Cut gather buffers at most this many bytes long when above 0
   int gather_piece_max = 0;
+  // Cut gather buffers of equal length, the first ones a byte longer
+  bit gather_even = 0;
+  // Move a gather buffer that would cross a 4 KB boundary to start on that boundary
+  bit gather_within_4k = 0;
   int next_cookie = 1;
   int errors;
   // Set to post descriptors without moving TAIL, for tx_flush_tails to start them at once
@@ -493,7 +497,9 @@ module tb_sw
       logic [63:0] addrs[4];
       remaining = frame.size();
       for (int i = 0; i < buffers; i++) begin
-        if (gather_piece_max > 0) begin
+        if (gather_even) begin
+          lengths[i] = remaining / (buffers - i) + ((remaining % (buffers - i) != 0) ? 1 : 0);
+        end else if (gather_piece_max > 0) begin
           int shortest;
           int longest;
           shortest = remaining - gather_piece_max * (buffers - 1 - i);
@@ -511,6 +517,8 @@ module tb_sw
         gather_next += 40'($urandom_range(63));
         if (gather_align > 0)
           gather_next = (gather_next + 40'(gather_align - 1)) / 40'(gather_align) * 40'(gather_align);
+        if (gather_within_4k && gather_next[11:0] + 40'(lengths[i]) > 40'h1000)
+          gather_next = {gather_next[39:12] + 28'd1, 12'h000};
         if (gather_next > GATHER_BASE + 40'h0400_0000) gather_next = GATHER_BASE;
         addrs[i] = 64'(gather_next);
         gather_next += 40'(lengths[i]);
