@@ -909,9 +909,10 @@ module tb_tests
 
   // First frame of a stream whose /S/ lies at or after the start-up interval, counted from the
   // cycle before the first TAIL write
-  function automatic int tx_first_after(int first, int last, longint from_cycle);
+  function automatic int tx_first_after(int first, int last, longint from_cycle,
+                                        longint interval = TX_START_CYCLES);
     for (int i = first; i <= last; i++) begin
-      if (tb_top.pcs_tx.frames[i].start_cycle >= from_cycle + TX_START_CYCLES) return i;
+      if (tb_top.pcs_tx.frames[i].start_cycle >= from_cycle + interval) return i;
     end
     return last;
   endfunction

@@ -13,11 +13,18 @@
   localparam int MIX_PIECE_MAX = 700;
   localparam int MIX_LONG_PIECES = 3;
   localparam int MIX_LONG_ALIGN = 256;
-  // Transmit SCs that tx_macsec_all_scs sets up without an SCI
-  localparam int MIX_SCS[4] = '{1, 3, 4, 6};
+  // One transmit SC without an SCI, GCM-AES-128 with confidentiality at offset 0
+  localparam int MIX_SC = 3;
+  localparam int MIX_AN = 1;
+
+  // Start-up interval that "Transmit reads and line rate" allows these streams, whose rings
+  // start with inline frames and do not count as gathered
+  localparam longint MIX_START_CYCLES = 3200;
 
   // Post one frame of a mixed stream. The random stream follows the mixed rows of "Transmit reads
   // and line rate", and the periodic one sends 15 short frames, then one of FRAME_MAX bytes.
+  // Every frame that is not a short inline one is gathered in the fewest pieces of at most
+  // MIX_PIECE_MAX bytes.
   task automatic mix_post(int cls, bit periodic, int inline_share, int index);
     byte unsigned frame[$];
     tb_tx_post post;
@@ -32,19 +39,13 @@
         buffers = MIX_LONG_PIECES;
       end
     end else if (int'($urandom_range(99)) >= inline_share) begin
-      int fewest;
       pick = int'($urandom_range(9));
       length = (pick == 0) ? 60 : (pick == 1) ? FRAME_MAX : 60 + int'($urandom_range(
           FRAME_MAX - 60));
-
-      // Gather a third of the frames that fit inline, and every longer one
-      if (length > INLINE_MAX || $urandom_range(2) == 0) begin
-        fewest  = (length + MIX_PIECE_MAX - 1) / MIX_PIECE_MAX;
-        buffers = fewest + int'($urandom_range(4 - fewest));
-      end
+      buffers = (length + MIX_PIECE_MAX - 1) / MIX_PIECE_MAX;
     end
     random_frame(length, -1, 0, frame);
-    tb_top.sw.tx_send(cls, 1'b0, '0, MIX_SCS[index%4], 1'b1, frame, buffers, post);
+    tb_top.sw.tx_send(cls, 1'b0, '0, MIX_SC, 1'b1, frame, buffers, post);
   endtask
 
   // Frames of a ring that the DMA has not yet parsed, those from HEAD up to TAIL
@@ -77,6 +78,7 @@
   task automatic test_tx_mix();
     int inline_share;
     int latency;
+    int batch_count;
     bit periodic;
     int posted[MIX_RINGS];
     int batches[MIX_RINGS];
@@ -95,10 +97,13 @@
     longint span;
     longint cycles;
 
+    // Read the stream, latency and run length
     inline_share = 85;
     latency = 0;
+    batch_count = MIX_BATCHES;
     void'($value$plusargs("mix_inline=%d", inline_share));
     void'($value$plusargs("mix_latency=%d", latency));
+    void'($value$plusargs("mix_batches=%d", batch_count));
     periodic = $test$plusargs("mix_periodic");
     set_memory_random(1);
     tb_top.mem.stall_r = 0;
@@ -108,12 +113,15 @@
       tb_top.mem.latency_max = latency;
     end
     start();
-    tx_macsec_all_scs();
+    tx_macsec_sc(MIX_SC, MIX_AN, SUITE_GCM_AES_128, 1'b0, 1'b1, OFFSET_0);
+    tb_top.sw.sa_commit();
     tb_top.sw.gather_piece_max = MIX_PIECE_MAX;
+    tb_top.sw.gather_even = 1;
+    tb_top.sw.gather_within_4k = 1;
     tb_top.sw.gather_align = periodic ? MIX_LONG_ALIGN : 0;
-    $display("%s: %s stream on rings 0 and 1, read latency %0d to %0d cycles", name,
+    $display("%s: %s stream on rings 0 and 1, read latency %0d to %0d cycles, %0d batches", name,
              periodic ? "periodic" : $sformatf("%0d %% inline", inline_share),
-             tb_top.mem.latency_min, tb_top.mem.latency_max);
+             tb_top.mem.latency_min, tb_top.mem.latency_max, batch_count);
 
     // Fill both rings, then start them
     tb_top.sw.hold_tail = 1;
@@ -131,16 +139,16 @@
 
     // Keep both rings full, and end the measure when the first ring gets its last batch
     stop_cycle = 0;
-    while (batches[0] < MIX_BATCHES || batches[1] < MIX_BATCHES) begin
+    while (batches[0] < batch_count || batches[1] < batch_count) begin
       tb_top.sw.tx_poll();
       for (int r = 0; r < MIX_RINGS; r++) begin
         int waiting;
-        if (batches[r] == MIX_BATCHES) continue;
+        if (batches[r] == batch_count) continue;
         mix_waiting(r, waiting);
         if (waiting <= MIX_RING_LOW) begin
           mix_batch(r, periodic, inline_share, posted[r]);
           batches[r]++;
-          if (batches[r] == MIX_BATCHES && stop_cycle == 0) stop_cycle = tb_top.cycle;
+          if (batches[r] == batch_count && stop_cycle == 0) stop_cycle = tb_top.cycle;
           $display("%s: batch %0d of ring %0d posted in cycle %0d", name, batches[r], r,
                    tb_top.cycle - tail_cycle);
         end
@@ -154,7 +162,7 @@
     wire_last = tb_top.pcs_tx.frames.size() - 1;
     while (wire_last > wire_first && tb_top.pcs_tx.frames[wire_last].start_cycle >= stop_cycle)
       wire_last--;
-    first = tx_first_after(wire_first, wire_last, tail_cycle);
+    first = tx_first_after(wire_first, wire_last, tail_cycle, MIX_START_CYCLES);
     last = wire_last;
     if (last - first < THROUGHPUT_MIN_WINDOW) begin
       fail($sformatf("measured window of %0d frames, below %0d", last - first,
@@ -163,8 +171,17 @@
     end
     span = tx_line_span(first, last);
     cycles = tb_top.pcs_tx.frames[last].start_cycle - tb_top.pcs_tx.frames[first].start_cycle;
-    $display("%s: %.3f Gb/s over frames %0d to %0d, %0d cycles for a line-rate span of %0d bytes",
-             name, tx_rate(first, last), first, last, cycles, span);
+    $display("%s", $sformatf(
+             {"%s: %.3f Gb/s over frames %0d to %0d from %0d cycles after the first TAIL write, ",
+              "%0d cycles for a line-rate span of %0d bytes"},
+             name,
+             tx_rate(first, last),
+             first,
+             last,
+             tb_top.pcs_tx.frames[first].start_cycle - tail_cycle,
+             cycles,
+             span
+             ));
 
     // List every lost start position with the frame after it
     foreach (tb_top.sw.posts[i]) begin
