@@ -1203,7 +1203,7 @@ The table gives the arithmetic of the streams that the tests measure. It counts 
 
 The figures are computed from the layout of each stream, not measured, except the line rate of the mixed and periodic rows. These four streams are measured with rings 0 and 1 kept full (24 to 40 frames between HEAD and TAIL, TAIL moved once per 16 frames) by ``make test TEST=tx_mix_70 SEED=n``, and by ``tx_mix_85``, ``tx_mix_periodic`` and ``tx_mix_periodic_1us`` in the same way, at seeds 180 to 189:
 
-.. list-table:: Start positions lost after the start-up interval, seeds 180 to 189
+.. list-table:: Start positions lost from 1,411 cycles after the first TAIL write, seeds 180 to 189
    :header-rows: 1
    :widths: 28 14 14 16 12 16
 
@@ -1242,9 +1242,9 @@ The 85 % stream and the periodic stream at 1 us have an N of at most 16 and stil
 
 A 64-byte frame in a gather buffer needs 1.25 reads for 112 wire bytes (N = 23.4 at 200 ns to 1 us), so send short frames inline.
 
-A stream that starts after an idle period first has to fill the read path and the page store. Its start-up interval runs from the TAIL write that makes a ring non-empty to the first frame after which line rate holds. On a stream whose N is at most 16, every frame whose /S/ lies at or after the end of the interval starts at the first start position that the previous frame leaves free. The interval is set by the round trips at the longest latency of 1 us (T_hold = 1.07 us):
+A stream that starts after an idle period first has to fill the read path and the page store. Its start-up interval runs from the TAIL write that makes a ring non-empty to the first frame after which line rate holds. The round trips at the longest latency of 1 us (T_hold = 1.07 us) give a lower bound on the interval:
 
-.. list-table:: Start-up interval of a transmit stream at 1 us
+.. list-table:: Lower bound on the start-up interval at 1 us
    :header-rows: 1
    :widths: 70 15 15
 
@@ -1266,13 +1266,13 @@ A stream that starts after an idle period first has to fill the read path and th
    * - Release to /S/
      - 0.08 us
      - 32
-   * - Start-up interval
+   * - Lower bound
      - 3.61 us
      - 1,411
 
-The frames of the first data round trip leave while the reads of the second are in flight, and only after the second round trip does the page store hold the frames of a whole round trip of reads, which cover a stretch of the stream above its mean. The interval is 3.4 round trips at 1 us, and it is shorter at a shorter latency.
+The frames of the first data round trip leave while the reads of the second are in flight, and only after the second round trip does the page store hold the frames of a whole round trip of reads, which cover a stretch of the stream above its mean. The bound is 3.4 round trips at 1 us, and it is shorter at a shorter latency.
 
-The interval of 1,411 cycles holds for a stream of gathered frames at the latency of 200 ns to 1 us whose rings count as gathered when it starts. For every other stream of the table, allow 3,200 cycles (8.2 us) from the TAIL write. A stream of inline frames needs a step that the table lacks. Its rings count as gathered until they admit a frame, so its first descriptor reads hold at most 8 IDs, and its reads in flight reach the N of the table only over several round trips. A stream that starts on rings whose last frames were inline can find the read IDs taken by descriptor prefetches, and the gathered streams at a fixed latency of 1 us (N of 13.7 to 14.8) also lose start positions after 1,411 cycles. The 3,200 cycles cover the longest such loss that was measured, 3,169 cycles, and are not computed like the table.
+For every stream of the read table, allow a start-up interval of 3,200 cycles (8.2 us) from the TAIL write. On a stream whose N is at most 16, every frame whose /S/ lies at or after the end of that interval starts at the first start position that the previous frame leaves free. The 1,411 cycles above are a computed lower bound, not a promise. A stream of inline frames needs a step that the bound lacks. Its rings count as gathered until they admit a frame, so its first descriptor reads hold at most 8 IDs, and its reads in flight reach the N of the table only over several round trips. A stream that starts on rings whose last frames were inline can find the read IDs taken by descriptor prefetches. Streams of gathered frames also lose start positions after 1,411 cycles, both at a fixed latency of 1 us (N of 13.7 to 14.8) and at 200 ns to 1 us. The 3,200 cycles cover the longest loss measured, 3,169 cycles, and are not computed like the bound.
 
 Page store
 ~~~~~~~~~~

@@ -8,9 +8,9 @@ Failing tests
 
 - ``launch_train_25g`` (``dv/known_failing.list``) posts 24 MACsec frames of FRAME_LEN 1,996 on one launch-time class, with launch times 0.70 us apart and a fixed read latency of 1 us. "Limits of the pool" in the specification allows such a train one launch about every 0.68 us, but 7 of the 24 frames complete as LATE at the list seed (``make test TEST=launch_train_25g SEED=160``), and 4 to 10 at seeds 163 to 168 on the simulator. On Verilator (``SIM=verilator make test TEST=launch_train_25g SEED=160``) the test stops at its first error, which is the same LATE frame (cookie 5). The testbench places each gather buffer after a random gap of up to 63 bytes, so about every other buffer crosses a 4 KB boundary and takes 9 reads instead of 8. The reads of consecutive frames overlap in time, and the DMA issues at most 16 reads at a time. The LATE frames at the list seed take 8 to 10 reads, and the memory's read log shows the reads of each issued over 171 to 355 cycles instead of at once, so its last beat comes too late for the frame to reach the store before its launch position. With every buffer aligned to 256 or 2,048 bytes (``+gather_align=256``) all 24 frames complete OK at 0.70 us, and also at 0.66 us. The 0.68 us figure of the specification counts one read round trip from the admission of a frame to its last beat. Not fixed.
 - ``gcl_pool_close`` fails at seeds 171 to 175 on the simulator and at seed 171 on the Verilator build (``make test TEST=gcl_pool_close SEED=171``). Two gated classes that waited at the launch barrier of a higher class hold the whole pool while their gates are closed, and a class that streams 1,996-byte frames at a fixed read latency of 1 us meanwhile reaches 6.83 Gb/s, one frame every 2.365 us. "Limits of the pool" in the specification gives about 8.0 Gb/s from a frame life of about 2.05 us, and the test accepts down to 7.51 Gb/s. The measured period is close to that frame life plus the 126 beats (about 0.32 us) of the eight reads of a frame, which share one read data channel. Whether the specification or the design changes is not decided, so you should plan on about 6.8 Gb/s for such a stream.
-- ``gate_closed_long`` fails at seeds 172, 174 and 175 on the simulator and at seed 172 on the Verilator build (``make test TEST=gate_closed_long SEED=172``). A class streams 1,996-byte frames at a fixed read latency of 1 us, and the ring of a class whose gate closes for 100 us is started with 127 frames 0.5 us after it. About 5.4 to 5.7 us after its TAIL write, which is after its start-up interval of 3.61 us, the stream leaves 1,588 bytes of idle wire at seed 172, and 36 bytes after the next frame (1,916 and 1,004 bytes at seeds 174 and 175, and 2,392 bytes on the Verilator build at seed 172, which also loses 60 bytes after its second frame), and it then runs at line rate to the end of the closed interval. The specification leaves the stream its 40 pages here, so the read IDs that the descriptor prefetches and data reads of the gated ring take during the first round trips of the stream are the likely cause. The test does not measure them. The start-up interval of "Transmit reads and line rate" counts the reads of the stream alone, and whether the specification or the design changes is not decided. If you start a gated ring next to a stream, expect the stream to lose up to about one frame time once.
-- ``tx_mix_85`` and ``tx_mix_periodic_1us`` (``dv/known_failing.list``) keep transmit rings 0 and 1 full with streams that mix 64-byte inline frames and long gathered frames, and both lose start positions after the start-up interval, each just before a gathered frame. At seeds 180 to 189 on the simulator the 85 % stream lost 1 to 5 positions at 9 seeds (5 positions and 1,252 bytes at the list seed, ``make test TEST=tx_mix_85 SEED=184``), and the periodic stream at a fixed 1 us lost 4 to 13 positions at every seed. A class queue holds 16 records, so a gathered frame of up to 1,996 bytes is admitted with at most 15 short frames (0.54 us of wire time) ahead of it in its class, while its reads and its drain into the page store take up to 1.39 us at 1 us. With 32 records a class the random streams lost less at their list seeds, but classes of inline frames then took up to 24 pool pages each and ``txdma_rate_mixed`` fell below line rate, so the depth was not changed. The periodic stream at 1 us kept losing positions with 64 records, and its read IDs were nearly always in use. Whether the page store or the specification changes is not decided. The read table of "Transmit reads and line rate" in the specification gives the measured losses. ``tx_mix_70`` (70 % inline) and ``tx_mix_periodic`` (the periodic stream at 200 ns to 1 us) lost no position at these seeds on the simulator, but ``tx_mix_70`` loses one position (180 bytes) at its list seed on the Verilator build of ``make coverage`` (``dv/known_failing_verilator.list``).
-- ``throughput`` fails at seed 111 on Verilator, a seed that is run outside CI (``make test SIM=verilator TEST=throughput SEED=111``). Its random-length stream took 29,223 cycles where the start positions of its frames allow 29,213 (24.965 Gb/s), all lost in one gap of 10 cycles before the 1,923-byte frame that follows the first measured frame, 1,626 cycles after the TAIL write. The rings of the stream last carried the inline frames of the test's 64-byte phase, so they do not count as gathered rings and their descriptor prefetches are not held to 8 read IDs. At the start of the stream the prefetches of rings 0, 1 and 2 took all 16 read IDs, and the stream was limited by read IDs until about 3,000 cycles after the TAIL write, with no frame queued ahead in the page store. The specification gives such a stream, whose rings last carried inline frames, 3,200 cycles to reach line rate, so the test asks more of it than the specification does. The cause was found with a trace in a copy of the testbench that is not committed. Whether the specification or the design changes is not decided. Every frame is sent and checked, so no data is lost.
+- ``gate_closed_long`` fails at seeds 172, 174 and 175 on the simulator and at seed 172 on the Verilator build (``make test TEST=gate_closed_long SEED=172``). A class streams 1,996-byte frames at a fixed read latency of 1 us, and the ring of a class whose gate closes for 100 us is started with 127 frames 0.5 us after it. About 5.4 to 5.7 us after its TAIL write, which is past the lower bound of 3.61 us but inside the start-up interval of 8.2 us, the stream leaves 1,588 bytes of idle wire at seed 172, and 36 bytes after the next frame (1,916 and 1,004 bytes at seeds 174 and 175, and 2,392 bytes on the Verilator build at seed 172, which also loses 60 bytes after its second frame), and it then runs at line rate to the end of the closed interval. The specification leaves the stream its 40 pages here, so the read IDs that the descriptor prefetches and data reads of the gated ring take during the first round trips of the stream are the likely cause. The test does not measure them. It checks the stream from 1,411 cycles after the TAIL write, so it asks more of the stream than the specification does. If you start a gated ring next to a stream, expect the stream to lose up to about one frame time once.
+- ``tx_mix_85`` and ``tx_mix_periodic_1us`` (``dv/known_failing.list``) keep transmit rings 0 and 1 full with streams that mix 64-byte inline frames and long gathered frames, and both lose start positions 1,477 to 20,804 cycles after the first TAIL write, each just before a gathered frame. Counted from 1,411 cycles after that write, at seeds 180 to 189 on the simulator the 85 % stream lost 1 to 5 positions at 9 seeds (5 positions and 1,252 bytes at the list seed, ``make test TEST=tx_mix_85 SEED=184``), and the periodic stream at a fixed 1 us lost 4 to 13 positions at every seed. A class queue holds 16 records, so a gathered frame of up to 1,996 bytes is admitted with at most 15 short frames (0.54 us of wire time) ahead of it in its class, while its reads and its drain into the page store take up to 1.39 us at 1 us. With 32 records a class the random streams lost less at their list seeds, but classes of inline frames then took up to 24 pool pages each and ``txdma_rate_mixed`` fell below line rate, so the depth was not changed. The periodic stream at 1 us kept losing positions with 64 records, and its read IDs were nearly always in use. Whether the page store or the specification changes is not decided. The read table of "Transmit reads and line rate" in the specification gives the measured losses. ``tx_mix_70`` (70 % inline) and ``tx_mix_periodic`` (the periodic stream at 200 ns to 1 us) lost no position at these seeds on the simulator, but ``tx_mix_70`` loses one position (180 bytes) at its list seed on the Verilator build of ``make coverage`` (``dv/known_failing_verilator.list``).
+- ``throughput`` fails at seed 111 on Verilator, a seed that is run outside CI (``make test SIM=verilator TEST=throughput SEED=111``). Its random-length stream took 29,223 cycles where the start positions of its frames allow 29,213 (24.965 Gb/s), all lost in one gap of 10 cycles before the 1,923-byte frame that follows the first measured frame, 1,626 cycles after the TAIL write. The rings of the stream last carried the inline frames of the test's 64-byte phase, so they do not count as gathered rings and their descriptor prefetches are not held to 8 read IDs. At the start of the stream the prefetches of rings 0, 1 and 2 took all 16 read IDs, and the stream was limited by read IDs until about 3,000 cycles after the TAIL write, with no frame queued ahead in the page store. The specification gives every stream 3,200 cycles to reach line rate, so the test, which measures from 1,411 cycles, asks more of it than the specification does. The cause was found with a trace in a copy of the testbench that is not committed. Whether the specification or the design changes is not decided. Every frame is sent and checked, so no data is lost.
 
 Frame preemption not yet built
 ------------------------------
@@ -37,12 +37,12 @@ Limits of the design
 - The gate lead (LEAD_NS, see "Gate timing at the scheduler" in the specification) does not cover every case of a running slew. While a forward slew runs and the gate-list engine takes a cycle start or a list change late, a launch-time frame whose /S/ lies less than 10.44 ns after the opening can complete as GATE. While a backward slew runs, a frame of at most 88 wire bytes at 25 Gb/s that ends less than 1.6 ns before its close can complete as GATE or wait.
 - After a step or set while a list runs, the fall of the gate-list settling flag is bounded (384 cycles) but not given to the cycle, so the outcomes of Qbv classes in that time are not defined exactly. A window that is open across the cycle start at which the engine ends its catch-up opens at that cycle start, so a frame whose /S/ lies before it waits or completes as GATE, also after settling has fallen.
 - The transmit DMA has 16 read IDs, so a stream that needs N reads in flight with N above 16 (see "Transmit reads and line rate" in the specification) runs at 25 Gb/s x 16 / N at most. Random frames of 64 to 1,996 bytes in 1 to 4 unaligned buffers need N = 19.0 at a fixed latency of 1 us and run at 21.0 Gb/s at most, and N = 11.9 at the random latency of 200 ns to 1 us that the block is specified for. These figures are computed from the stream layout, not measured.
-- Descriptor prefetches of gathered rings hold at most 8 read IDs (see "Transmit reads and line rate"). Aligned 256-byte frames at a fixed 1 us, which need 1.25 reads a frame, therefore deliver 26.7 Gb/s at worst over seeds 23 and 101 to 110 on both simulators on the release RTL (``make test TEST=txdma_rate_blocks_256_1us SEED=110``). This is above line rate but about 2 Gb/s below what the same test gave without the bound, in a run on earlier RTL. The hold was kept because the start-up interval of the specification counts one descriptor round trip for the first block of each ring.
-- A transmit stream loses start positions while the read path fills after an idle period. ``throughput`` therefore measures each stream from the first frame whose /S/ lies at least 1,411 cycles (the start-up interval of "Transmit reads and line rate" in the specification) after the first TAIL write. That interval is the one that the specification gives for streams of gathered frames, so the test holds its 64-byte inline stream to a shorter interval than the specification's 3,200 cycles. Inside that interval the random-length stream lost up to 638 cycles at seed 105 on the simulator, as counted on earlier RTL by a monitor in a copy of the testbench that is not committed. No committed test measures that loss. After the interval ``throughput`` lost no start position at seeds 7 and 101 to 120 on the simulator and at the same seeds but 111 on Verilator, on the release RTL (``make test TEST=throughput SEED=101`` and so on, and the same with ``SIM=verilator``).
+- Descriptor prefetches of gathered rings hold at most 8 read IDs (see "Transmit reads and line rate"). Aligned 256-byte frames at a fixed 1 us, which need 1.25 reads a frame, therefore deliver 26.7 Gb/s at worst over seeds 23 and 101 to 110 on both simulators on the release RTL (``make test TEST=txdma_rate_blocks_256_1us SEED=110``). This is above line rate but about 2 Gb/s below what the same test gave without the bound, in a run on earlier RTL. The hold was kept because the lower bound on the start-up interval in the specification counts one descriptor round trip for the first block of each ring.
+- A transmit stream loses start positions while the read path fills after an idle period. ``throughput`` therefore measures each stream from the first frame whose /S/ lies at least 1,411 cycles after the first TAIL write. That is the lower bound on the start-up interval in "Transmit reads and line rate" of the specification, so the test holds both of its streams to less than the 3,200 cycles that the specification allows. Within those 1,411 cycles the random-length stream lost up to 638 cycles at seed 105 on the simulator, as counted on earlier RTL by a monitor in a copy of the testbench that is not committed. No committed test measures that loss. After them ``throughput`` lost no start position at seeds 7 and 101 to 120 on the simulator and at the same seeds but 111 on Verilator, on the release RTL (``make test TEST=throughput SEED=101`` and so on, and the same with ``SIM=verilator``).
 - The page store never takes back the pages of an admitted frame, so the shares of "Page store" in the specification bound what a class takes, not what it keeps. A gated class that waits only for the wire or a higher class while its gate is open is not held, and it can carry up to 32 pool pages into its closed interval. Two such classes can hold the whole pool for that interval, and a class that streams meanwhile has its own 8 pages (about 8 Gb/s at a 1 us read latency). ``gcl_pool_close`` measures this case and finds less than that estimate (see "Failing tests").
 - A train of 1,996-byte launch-time frames keeps at most 24 pages under the timed share of the page store, which allows one launch about every 0.68 us at a 1 us read latency, so closer launch times can complete as LATE. ``launch_train_close_25g`` sends such a train 0.66 us apart at a fixed 1 us and logs the frames that complete as LATE. On the simulator it logged 15 of 24 at its list seed (``make test TEST=launch_train_close_25g SEED=161``) and 10 to 14 at seeds 163 to 168, and on Verilator 12 at the list seed.
 - A shaped class is always held and keeps at most 16 pages, which sustain about 16 Gb/s of 1,996-byte frames at a 1 us read latency. With seven classes held, a streaming class also has 16 pages (about 16 Gb/s).
-- Classes that wait only for a higher class are not held, so two lower classes with full rings can hold the whole pool when the higher class starts, and the start-up interval does not hold then. ``pool_higher_start`` measures this case at a fixed 1 us with classes 1 and 2 full and class 6 starting. At its list seed on the simulator (``make test TEST=pool_higher_start SEED=162``) the first class 6 frame started 2,278 cycles after its TAIL write, against the start-up interval of 1,411 cycles. Its descriptors were back 454 cycles after the write, and its first data read was issued at 1,469 cycles, with reads of classes 1 and 2 issued in between. Class 6 sent 13.1 Gb/s in its first 20 us and 24.2 Gb/s after them. On Verilator at the list seed the first frame started at 2,697 cycles, and class 6 sent 12.3 and 23.5 Gb/s. Over seeds 163 to 168 on the simulator the first frame started 2,271 to 2,549 cycles after the TAIL write, and class 6 sent 12.3 to 13.1 Gb/s and then 23.5 to 25.0 Gb/s.
+- Classes that wait only for a higher class are not held, so two lower classes with full rings can hold the whole pool when the higher class starts, and the start-up interval does not hold then. ``pool_higher_start`` measures this case at a fixed 1 us with classes 1 and 2 full and class 6 starting. At its list seed on the simulator (``make test TEST=pool_higher_start SEED=162``) the first class 6 frame started 2,278 cycles after its TAIL write, against the lower bound of 1,411 cycles on the start-up interval. Its descriptors were back 454 cycles after the write, and its first data read was issued at 1,469 cycles, with reads of classes 1 and 2 issued in between. Class 6 sent 13.1 Gb/s in its first 20 us and 24.2 Gb/s after them. On Verilator at the list seed the first frame started at 2,697 cycles, and class 6 sent 12.3 and 23.5 Gb/s. Over seeds 163 to 168 on the simulator the first frame started 2,271 to 2,549 cycles after the TAIL write, and class 6 sent 12.3 to 13.1 Gb/s and then 23.5 to 25.0 Gb/s.
 - The transmit DMA fills the class queues in admission and read order, not by class, so a class can have no frame at the head of its queue while its ring holds frames, and a shaped class gains no credit meanwhile. ``cbs_rate`` therefore checks each shaped class from its first release that follows its first one by 10 us or more.
 - The launch barrier keeps a frame of another class clear of a pending launch time by its end bound E (see "Release rules" in the specification), which takes every position at +1000 ppm and a lane-4 start at the end of its slot's lane-0 start. Such a frame can therefore be held back from the last start positions before a launch-time frame. For the longest frame at -1000 ppm the margin is about 2.6 ns at 25 Gb/s and 9.1 ns at 10 Gb/s, by the arithmetic of that section. No test measures the positions lost.
 - OutPktsTooLong never counts, because a frame too long for the SecY is refused earlier as DESC_ERROR.
