@@ -33,6 +33,10 @@ package ul_txdma_pkg;
   // Read IDs, prefetch and data share 0..15
   localparam int unsigned READ_ID_W = 4;
 
+  // Read issue paced to one R beat a cycle, with a burst allowance of four full reads
+  localparam int unsigned PACE_BURST = 64;
+  localparam int unsigned PACE_W = 8;
+
   // Completion write IDs 16..31, bursts of up to eight records
   localparam int unsigned WRITE_ID_W = 4;
   localparam int unsigned CPL_BURST_MAX = 8;

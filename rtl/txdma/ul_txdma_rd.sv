@@ -120,6 +120,8 @@ module ul_txdma_rd
   logic                       r1_last;
 
   logic                       load_ok;
+  logic   [       PACE_W-1:0] pace_credit;
+  logic   [ BEAT_COUNT_W-1:0] grant_beats;
   logic                       ids_spare;
   logic                       data_pending;
   logic                       id_found;
@@ -146,7 +148,22 @@ module ul_txdma_rd
   end
 
   // Arbitrate prefetch and data reads
-  assign load_ok = issue_enable && id_found && (!ar_valid_q || ar_ready);
+  assign load_ok = issue_enable && id_found && (!ar_valid_q || ar_ready) && !pace_credit[PACE_W-1];
+
+  // Pace reads to the R channel rate. Reads issued faster than their beats can return wait in
+  // the memory for the R channel while they hold their IDs, so a burst of reads would cost IDs
+  // without bringing its data any sooner.
+  assign grant_beats = grant_pf ? BEAT_COUNT_W'({pf_entries, 2'b00}) : grant_data ? step.beats : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      pace_credit <= PACE_W'(PACE_BURST);
+    end else begin
+      logic [PACE_W-1:0] earned;
+      earned = (pace_credit == PACE_W'(PACE_BURST)) ? pace_credit : pace_credit + 1'b1;
+      pace_credit <= earned - PACE_W'(grant_beats);
+    end
+  end
 
   // Keep the last few IDs for data reads while a data read is waiting, because prefetch
   // reads can otherwise fill every ID and hold up the frames already admitted

@@ -301,6 +301,29 @@ module ul_txdma_chk
       prefetch_ids
   )));
 
+  // Reads are paced to one R beat a cycle after a burst allowance. The bucket here is charged
+  // at the AR handshake, so it can trail the issue logic by one read waiting at AR.
+  localparam int unsigned PACE_CHECK_W = PACE_W + 1;
+  localparam logic signed [PACE_CHECK_W-1:0] PACE_TOP = PACE_BURST;
+  localparam logic signed [PACE_CHECK_W-1:0] PACE_FLOOR = -2 * $signed(AXI_MAX_BEATS);
+  logic signed [PACE_CHECK_W-1:0] pace_level;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cleared) begin
+      pace_level <= PACE_TOP;
+    end else begin
+      logic signed [PACE_CHECK_W-1:0] earned;
+      logic signed [PACE_CHECK_W-1:0] spent;
+      earned = (pace_level >= PACE_TOP) ? PACE_TOP : pace_level + 2'sd1;
+      spent  = (ar_valid && ar_ready) ? $signed({1'b0, ar_len}) + 2'sd1 : '0;
+      pace_level <= earned - spent;
+    end
+  end
+
+  read_pace :
+  assert property (@(posedge clk) disable iff (!rst_n || cleared) pace_level >= PACE_FLOOR)
+  else $error("txdma: reads issued %0d beats ahead of the R channel", -pace_level);
+
   // A ring never holds more returned blocks than queued ones
   for (genvar r = 0; r < NUM_CLASSES; r++) begin : g_ring
     filled_bound :
