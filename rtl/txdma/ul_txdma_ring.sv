@@ -60,6 +60,7 @@ module ul_txdma_ring
   localparam int unsigned PAGE_ENTRIES_W = 6;
   localparam int unsigned GATHER_IDS_MAX = 8;
   localparam int unsigned GATHER_IDS_W = 5;
+  localparam int unsigned FEW_BLOCKS = 3;
 
   // Ring state
   logic [      RING_IDX_W-1:0] fetch_index      [NUM_CLASSES];
@@ -95,6 +96,7 @@ module ul_txdma_ring
   logic [     NUM_CLASSES-1:0] ring_starved;
   logic [     NUM_CLASSES-1:0] ring_needy;
   logic [     NUM_CLASSES-1:0] ring_low;
+  logic [     NUM_CLASSES-1:0] ring_few;
   logic [     NUM_CLASSES-1:0] ring_waiting;
   logic [     NUM_CLASSES-1:0] eligible;
   logic [     NUM_CLASSES-1:0] eligible_starved;
@@ -184,6 +186,7 @@ module ul_txdma_ring
       ring_empty[r] = (queue_count[r] == '0);
       ring_starved[r] = ring_empty[r] || ring_needy[r];
       ring_low[r] = (queue_count[r] <= QUEUE_COUNT_W'(1)) || ring_needy[r];
+      ring_few[r] = ring_low[r] || (queue_count[r] <= QUEUE_COUNT_W'(FEW_BLOCKS));
       ring_waiting[r] = !ring_empty[r] && (filled_count[r] == '0) && !data_waiting_q;
       empty_rings = empty_rings + BLOCK_COUNT_W'(ring_empty[r]);
     end
@@ -239,7 +242,9 @@ module ul_txdma_ring
   assign pf_addr    = cand_addr[select_ring];
   assign pf_entries = cand_entries[select_ring];
   assign pf_block   = alloc_block;
-  assign pf_urgent  = ring_low[select_ring];
+  // Let a ring with a few blocks alternate with data reads rather than wait until it holds one,
+  // because data reads can keep every ID for a round trip while its parser empties the rest
+  assign pf_urgent  = ring_few[select_ring];
   assign issue      = pf_valid && pf_accept;
 
   // Entry view for the parser
