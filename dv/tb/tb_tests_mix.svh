@@ -57,8 +57,9 @@
     size = tb_top.sw.tx_ring_size[cls];
     ahead = (tb_top.sw.tx_tail[cls] - int'(head[15:0]) + size) % size;
     waiting = 0;
+    // Skip completed posts, which include those of earlier laps of the ring at the same indices
     foreach (tb_top.sw.posts[i]) begin
-      if (tb_top.sw.posts[i].cls == cls
+      if (tb_top.sw.posts[i].cls == cls && !tb_top.sw.posts[i].done
           && (tb_top.sw.posts[i].desc_index - int'(head[15:0]) + size) % size < ahead)
         waiting++;
     end
