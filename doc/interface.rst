@@ -1091,9 +1091,11 @@ A descriptor with INLINE set and NUM_BUFFERS 0 always occupies 1 + ceil(min(FRAM
 Transmit reads and line rate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The transmit DMA reads descriptors and gather buffers with IDs 0x00 to 0x0F, at most 16 reads at a time, and frees an ID with the last beat of its read. Descriptors are prefetched in blocks of up to four ring entries, one read of up to 256 bytes. A block never crosses a 4 KB boundary or the end of the ring. A ring that still holds more than one unconsumed block is fetched only in whole blocks of four entries (see below for a ring whose next frame waits for entries), so a ring that software keeps full costs a quarter of a read per entry. Each gather buffer is read in bursts of 16 beats counted from the beat that holds its first byte, and a burst is cut short only at the end of the buffer or at a 4 KB boundary. A buffer of B bytes that starts at byte offset o within a 16-byte beat and crosses no 4 KB boundary therefore takes ceil(ceil((o mod 16 + B) / 16) / 16) reads. A ring counts as gathered while its last admitted frame needs data reads, and from reset or soft reset until it admits its first frame. Descriptor reads issued for gathered rings hold at most 8 IDs in all. A gathered ring whose blocks are all still in flight asks for no further block until one of them returns, unless a data read was offered in the previous cycle, whether or not it was issued in that cycle. The exception is needed because the parser turns returned entries into frames ahead of their data reads, so a ring that software keeps full can have no returned block left while its frames still wait for IDs, and holding it until its next block returns would leave it dry for a round trip. Data reads take a free ID before a prefetch for a ring that holds two or more blocks (counting blocks in flight). While a data read is offered and cannot be issued, such a prefetch is issued only when more than four IDs were free at the start of the previous cycle. A grant or a return in that cycle is not counted, so such a prefetch can leave four IDs free. A prefetch for a ring that holds at most one block alternates with data reads when both wait, so that data reads, however busy, never hold back a ring close to running dry for more than every other free ID.
+The transmit DMA reads descriptors and gather buffers with IDs 0x00 to 0x0F, at most 16 reads at a time, and frees an ID with the last beat of its read. Descriptors are prefetched in blocks of up to four ring entries, one read of up to 256 bytes. A block never crosses a 4 KB boundary or the end of the ring. A ring that still holds more than one unconsumed block is fetched only in whole blocks of four entries (see below for a ring whose next frame waits for entries), so a ring that software keeps full costs a quarter of a read per entry. Each gather buffer is read in bursts of 16 beats counted from the beat that holds its first byte, and a burst is cut short only at the end of the buffer or at a 4 KB boundary. A buffer of B bytes that starts at byte offset o within a 16-byte beat and crosses no 4 KB boundary therefore takes ceil(ceil((o mod 16 + B) / 16) / 16) reads. A ring counts as gathered while its last admitted frame needs data reads, and from reset or soft reset until it admits its first frame. Descriptor reads issued for gathered rings hold at most 8 IDs in all. A gathered ring whose blocks are all still in flight asks for no further block until one of them returns, unless a data read was offered in the previous cycle, whether or not it was issued in that cycle. The exception is needed because the parser turns returned entries into frames ahead of their data reads, so a ring that software keeps full can have no returned block left while its frames still wait for IDs, and holding it until its next block returns would leave it dry for a round trip. Data reads take a free ID before a prefetch for a ring that holds four or more blocks (counting blocks in flight). While a data read is offered and cannot be issued, such a prefetch is issued only when more than four IDs were free at the start of the previous cycle. A grant or a return in that cycle is not counted, so such a prefetch can leave four IDs free. A prefetch for a ring that holds at most three blocks alternates with data reads when both wait, so that data reads, however busy, never hold back a ring close to running dry for more than every other free ID. Three blocks are needed because a ring of 64-byte inline frames empties three blocks in about 0.2 us, far less than a round trip.
 
-The prefetch store holds 32 blocks. A ring that holds a block gets a further one only while more blocks are free than there are rings that hold none, disabled rings included. Among the rings that may fetch, a ring that holds no block is served first, then a ring that holds exactly one block, and then the other rings, in each group the highest class first. Blocks in flight count as held. The middle group is needed because the read port holds back a prefetch for a ring with two or more blocks while a data read waits. Served by class alone, such a prefetch of a higher ring would stand in front of a ring whose last block is being parsed, and that ring would run dry while a lower ring whose class lacks only a free record keeps taking blocks.
+Reads are issued no faster than the R channel can return their beats, one beat a cycle. The DMA keeps a credit of beats that starts at 64 after reset and soft reset, grows by one every cycle up to 64, and is charged with the beats of every read (ARLEN + 1) in the cycle in which the read is chosen. A read is chosen only while the credit is zero or more. Reads issued faster would wait in the memory for the R channel while they hold their IDs, which costs IDs without bringing their data sooner.
+
+The prefetch store holds 32 blocks. A ring that holds a block gets a further one only while more blocks are free than there are rings that hold none, disabled rings included. Among the rings that may fetch, a ring that holds no block is served first, then a ring that holds exactly one block, and then the other rings, in each group the highest class first. Blocks in flight count as held. The middle group is needed because the read port holds back a prefetch for a ring with four or more blocks while a data read waits. Served by class alone, such a prefetch of a higher ring would stand in front of a ring whose last block is being parsed, and that ring would run dry while a lower ring whose class lacks only a free record keeps taking blocks.
 
 The parser offers a frame for admission only when every entry of the frame has returned, which is its descriptor and, for an inline frame, the ceil(min(FRAME_LEN, 192) / 64) entries that follow it. Otherwise the frame is not offered, HEAD does not move, and the parser passes over the ring until those entries have returned. The parser therefore never waits in the middle of a frame, and a block in flight on one ring never holds up the others. While none of its blocks is in flight, a ring whose next frame waits in this way is served like a ring that holds no block in every rule of this section, except that it is not counted among the rings that hold none. It can therefore take any free block, it is served in the first group, and it is fetched in part blocks.
 
