@@ -903,8 +903,8 @@ module tb_tests
     return span;
   endfunction
 
-  // Start-up interval of a transmit stream, 3.61 us at 2.56 ns (see "Transmit reads and line
-  // rate" in the specification)
+  // Computed lower bound of the start-up interval, 3.61 us at 2.56 ns (see "Transmit reads and
+  // line rate" in the specification), which throughput holds its streams to
   localparam longint TX_START_CYCLES = 1411;
 
   // First frame of a stream whose /S/ lies at or after the start-up interval, counted from the
@@ -961,11 +961,12 @@ module tb_tests
     throughput_phase(THROUGHPUT_RANDOM_TX, 1'b0, THROUGHPUT_SHORT,
                      stim_frames.size() - THROUGHPUT_SHORT, random_first, random_last, random_tail);
 
-    // Measure each stream from the end of its start-up interval
+    // Measure each stream from the lower bound of its start-up interval
     short_from  = tx_first_after(short_first, short_last, short_tail);
     random_from = tx_first_after(random_first, random_last, random_tail);
-    $display("%s: start-up interval %0d cycles, streams measured from frames %0d and %0d", name,
-             TX_START_CYCLES, short_from, random_from);
+    $display(
+        "%s: measured from %0d cycles after each TAIL write, streams measured from frames %0d and %0d",
+        name, TX_START_CYCLES, short_from, random_from);
     if (short_last - short_from < THROUGHPUT_MIN_WINDOW
         || random_last - random_from < THROUGHPUT_MIN_WINDOW) begin
       fail($sformatf(

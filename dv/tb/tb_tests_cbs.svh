@@ -809,7 +809,7 @@
     start();
     tb_top.sw.setup_tx_ring(6, 1'b1);
 
-    // Class 6 fills its 16 records and 40 pages at once with frames due 200 us ahead, eight of
+    // Class 6 fills its 40 pages at once with 16 frames due 200 us ahead, eight of
     // 3 pages and eight of 2, and more wait in its ring
     launch = mtime_add(clock_model.now(tb_top.cycle), longint'(200_000) <<< 32);
     for (int i = 0; i < 24; i++) begin

@@ -21,11 +21,12 @@
   // First launch time after the posts, far enough for the store to fill first
   localparam longint LAUNCH_TRAIN_AHEAD_NS = 20_000;
 
-  // Classes 1 and 2 post more than the 16 records and 40 pages a class can take
+  // Classes 1 and 2 post more than the 32 records and 40 pages a class can take
   localparam int POOL_LOWER_FRAMES = 40;
   localparam int POOL_HIGHER_FRAMES = 48;
   localparam int POOL_HIGHER_CLASS = 6;
-  // Cycles for classes 1 and 2 to fill the store, twice the 1,411-cycle start-up interval
+  // Cycles for classes 1 and 2 to fill the store, about twice the 1,411-cycle lower bound of the
+  // start-up interval
   localparam int POOL_FILL_CYCLES = 3_000;
   // A frame is written to the store at 16 bytes a cycle once its reads are back (125 cycles at
   // 1,996 bytes), and a new head is judged 8 cycles after it is shown. Allowing two more frames
@@ -383,7 +384,7 @@
       later_rate = real'(bytes) * 8.0 / (real'(cycles) * real'(CLK_PERIOD_PS) / 1000.0);
     end
     pool_reads(higher[0], first_issue, last_beat);
-    $display("%s: class %0d first frame: first data read %0d cycles, last beat %0d cycles and /S/ %0d cycles after its TAIL write (start-up interval 1,411 cycles)",
+    $display("%s: class %0d first frame: first data read %0d cycles, last beat %0d cycles and /S/ %0d cycles after its TAIL write (lower bound of the start-up interval 1,411 cycles)",
              name, POOL_HIGHER_CLASS, first_issue - tail_cycle, last_beat - tail_cycle,
              tb_top.pcs_tx.frames[higher_wire[0]].start_cycle - tail_cycle);
     $display("%s: class %0d %.1f Gb/s in its first 20 us (%0d frames), %.1f Gb/s after them (%0d frames)",

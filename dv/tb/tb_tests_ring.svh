@@ -5,7 +5,7 @@
   localparam logic [39:0] RING_MOVED_TXC_BASE = 40'h01_0018_0000;
   // Cycles a lone record may wait to join a burst while the completion ring is probed
   localparam int RING_LONG_COALESCE = 20_000;
-  localparam int RING_CLASS_RECORDS = 16;
+  localparam int RING_CLASS_RECORDS = 32;
 
   function automatic logic [15:0] ring_reg(int cls, logic [15:0] offset);
     return REG_TXR_BASE + 16'(TXR_STRIDE * cls) + offset;
@@ -173,7 +173,7 @@
     ring_check_state(CLS, tb_top.sw.tx_tail[CLS], txc_tail, "after SIZE writes at or below TAIL");
 
     // Post one frame more than a class has records while no decision is taken
-    // The class takes at most 16 of them, so HEAD stays behind TAIL whatever a stopped ring does.
+    // The class takes at most 32 of them, so HEAD stays behind TAIL whatever a stopped ring does.
     ring_tx_enable(1'b0);
     for (int i = 0; i < RING_CLASS_RECORDS + 1; i++) begin
       byte unsigned frame[$];
