@@ -446,7 +446,7 @@ The DMA admits a frame into its class before it issues any read of the frame's b
 Ring selection
 ^^^^^^^^^^^^^^
 
-The DMA parses one descriptor at a time from the descriptors it has prefetched. It chooses the ring in strict priority, class 7 highest, among the rings that have a prefetched descriptor and whose class has a free record. A ring whose last admission was refused is skipped until its class has room for the pages of that frame. The length is known only once the descriptor has been read, so the DMA reads the descriptor first and then asks for admission. When the class is full, the descriptor stays at the head of its ring, HEAD does not move, and the DMA goes on with the other rings. A ring whose frame was refused fetches no further descriptor blocks until that frame is admitted. The DMA does not ask for admission for a ring whose class lacks only a free record, and such a ring keeps fetching.
+The DMA parses one descriptor at a time from the descriptors it has prefetched. It chooses the ring in strict priority, class 7 highest, among the rings that have a prefetched descriptor whose entries have all returned (see "Transmit reads and line rate") and whose class has a free record. A ring whose last admission was refused is skipped until its class has room for the pages of that frame. The length is known only once the descriptor has been read, so the DMA reads the descriptor first and then asks for admission. When the class is full, the descriptor stays at the head of its ring, HEAD does not move, and the DMA goes on with the other rings. A ring whose frame was refused fetches no further descriptor blocks until that frame is admitted. The DMA does not ask for admission for a ring whose class lacks only a free record, and such a ring keeps fetching until it holds 8 blocks (see "Transmit reads and line rate").
 
 A full class therefore never holds up another ring. With one class full and its frames held by the scheduler, the other rings keep the rate that "Transmit reads and line rate" gives for their stream. Within a ring, frames are admitted, queued and completed in ring order. Between rings the order of admission is free, and it can differ from the order in which software moved the TAIL registers.
 
@@ -1095,9 +1095,9 @@ The transmit DMA reads descriptors and gather buffers with IDs 0x00 to 0x0F, at 
 
 Reads are issued no faster than the R channel can return their beats, one beat a cycle. The DMA keeps a credit of beats that starts at 64 after reset and soft reset, grows by one every cycle up to 64, and is charged with the beats of every read (ARLEN + 1) in the cycle in which the read is chosen. A read is chosen only while the credit is zero or more. Reads issued faster would wait in the memory for the R channel while they hold their IDs, which costs IDs without bringing their data sooner.
 
-The prefetch store holds 32 blocks. A ring that holds a block gets a further one only while more blocks are free than there are rings that hold none, disabled rings included. Among the rings that may fetch, a ring that holds no block is served first, then a ring that holds exactly one block, and then the other rings, in each group the highest class first. Blocks in flight count as held. The middle group is needed because the read port holds back a prefetch for a ring with four or more blocks while a data read waits. Served by class alone, such a prefetch of a higher ring would stand in front of a ring whose last block is being parsed, and that ring would run dry while a lower ring whose class lacks only a free record keeps taking blocks.
+The prefetch store holds 32 blocks, and a ring holds at most 32 of them. A ring that holds a block gets a further one only while more blocks are free than there are rings that hold none, disabled rings included. A ring whose class has no free record gets a further block only while it holds fewer than 8, so that a class whose frames wait for the scheduler leaves the store to the rings that can send. Among the rings that may fetch, a ring that holds no block is served first, then a ring that holds exactly one block, and then the other rings, in each group the highest class first. Blocks in flight count as held. The middle group is needed because the read port holds back a prefetch for a ring with four or more blocks while a data read waits. Served by class alone, such a prefetch of a higher ring would stand in front of a ring whose last block is being parsed, and that ring would run dry while a lower ring whose class lacks only a free record keeps taking blocks.
 
-The parser offers a frame for admission only when every entry of the frame has returned, which is its descriptor and, for an inline frame, the ceil(min(FRAME_LEN, 192) / 64) entries that follow it. Otherwise the frame is not offered, HEAD does not move, and the parser passes over the ring until those entries have returned. The parser therefore never waits in the middle of a frame, and a block in flight on one ring never holds up the others. While none of its blocks is in flight, a ring whose next frame waits in this way is served like a ring that holds no block in every rule of this section, except that it is not counted among the rings that hold none. It can therefore take any free block, it is served in the first group, and it is fetched in part blocks.
+The parser offers a frame for admission only when every entry of the frame has returned, which is its descriptor and, for an inline frame, the ceil(min(FRAME_LEN, 192) / 64) entries that follow it. Otherwise the frame is not offered, HEAD does not move, and the parser passes over the ring until those entries have returned. The parser therefore never waits in the middle of a frame, and a block in flight on one ring never holds up the others. While none of its blocks is in flight, its class has a free record and no frame of it was refused, a ring whose next frame waits in this way counts as a ring that holds no block in every rule of this section, also in the count of rings that hold none. It is therefore served in the first group and fetched in part blocks, and it is fetched also while its ENABLE is 0, so that a frame whose descriptor was fetched before ENABLE was cleared still completes. An entry whose read returned an error counts as returned, and an inline frame with such an entry completes with status BUS_ERROR and takes all its entries. A ring of SIZE below 2 + ceil(min(FRAME_LEN, 192) / 64) can never hold all the entries of an inline frame, so such a frame waits until a TX soft reset.
 
 A gathered frame is written to the page store only when every one of its reads has returned. An inline frame or an error record needs no read and may reach the page store ahead of a gathered frame of another class that waits for its data. Frames of one class always reach the page store in ring order.
 
@@ -1182,7 +1182,7 @@ The table gives the arithmetic of the streams that the tests measure. It counts 
      - 1 us
      - 1.07 us
      - 15.0
-     - no, see below
+     - yes
    * - Random FRAME_LEN 64 to 1,996 in one buffer aligned to 256 bytes
      - 4.77
      - 1,077
@@ -1205,44 +1205,42 @@ The table gives the arithmetic of the streams that the tests measure. It counts 
      - 24.7
      - no, 16.2 Gb/s at most
 
-The figures are computed from the layout of each stream, not measured, except the line rate of the mixed and periodic rows. These four streams are measured with rings 0 and 1 kept full (24 to 40 frames between HEAD and TAIL, TAIL moved once per 16 frames) by ``make test TEST=tx_mix_70 SEED=n``, and by ``tx_mix_85``, ``tx_mix_periodic`` and ``tx_mix_periodic_1us`` in the same way, at seeds 180 to 189:
+The figures are computed from the layout of each stream, not measured, except the line rate of the mixed and periodic rows. These streams are measured with rings 0 and 1 kept full (24 to 40 frames between HEAD and TAIL, TAIL moved once per 16 frames), one SC without an SCI (GCM-AES-128, confidentiality on, offset 0) and gathered frames cut into the fewest buffers of at most 700 bytes of equal length, none across a 4 KB boundary. ``make test TEST=tx_mix_85 SEED=n`` runs 768 frames of the 85 % stream, and ``tx_mix_70``, ``tx_mix_periodic`` and ``tx_mix_periodic_1us`` run the other rows in the same way. ``tx_mix_85_long`` and ``tx_mix_periodic_long`` run 2,048 frames of the 85 % and periodic streams at 200 ns to 1 us. Each test fails on any start position lost from 3,200 cycles after the first TAIL write. The current design loses none at seeds 180 to 189 (180 to 185 for the long tests):
 
-.. list-table:: Start positions lost from 1,411 cycles after the first TAIL write, seeds 180 to 189
+.. list-table:: Rate over the window from 3,200 cycles after the first TAIL write
    :header-rows: 1
-   :widths: 28 14 14 16 12 16
+   :widths: 40 20 20 20
 
-   * - Stream
-     - Seeds with a loss
-     - Positions lost in a seed
-     - Bytes lost in a seed
-     - Largest loss
+   * - Test
+     - Seeds
+     - Positions lost
      - Rate over the window
-   * - 70 % 64-byte inline frames
-     - 0
-     - 0
-     - 0
+   * - ``tx_mix_70``
+     - 180 to 189
      - 0
      - 24.97 to 24.98 Gb/s
-   * - 85 % 64-byte inline frames
-     - 0
-     - 0
-     - 0
+   * - ``tx_mix_85``
+     - 180 to 189
      - 0
      - 24.98 to 24.99 Gb/s
-   * - Periods of 15 inline frames and one of 1,996 bytes, 200 ns to 1 us
-     - 0
-     - 0
-     - 0
+   * - ``tx_mix_periodic``
+     - 180 to 189
      - 0
      - 25.00 Gb/s
-   * - The same at 1 us
-     - 3
-     - 1 to 2
-     - 48 to 960
-     - 828
-     - 24.80 to 25.00 Gb/s
+   * - ``tx_mix_periodic_1us``
+     - 180 to 189
+     - 0
+     - 25.00 Gb/s
+   * - ``tx_mix_85_long``
+     - 180 to 185
+     - 0
+     - 24.98 Gb/s
+   * - ``tx_mix_periodic_long``
+     - 180 to 185
+     - 0
+     - 25.00 Gb/s
 
-The periodic stream at 1 us has an N of 15.0 and still loses start positions at three of these seeds, so the rule above does not hold for it. The losses fall 14,829 to 17,991 cycles after the first TAIL write, each before a 1,996-byte frame. The rate over the window counts each frame's wire bytes without the rounding of its start to lane 0 or 4, so a stream at line rate shows slightly less than 25 Gb/s.
+The rate over the window counts each frame's wire bytes without the rounding of its start to lane 0 or 4, so a stream at line rate shows slightly less than 25 Gb/s.
 
 A 64-byte frame in a gather buffer needs 1.25 reads for 112 wire bytes (N = 23.4 at 200 ns to 1 us), so send short frames inline.
 

@@ -1,7 +1,7 @@
 Known issues
 ============
 
-A test listed in ``dv/known_failing.list`` is still run by ``make test`` and reported. Each line of the list gives the test name, a pattern in double quotes and the reason. The pattern is a Python regular expression that names the listed miss by its message. A failure of a listed test leaves the target passing only when the run exits with code 1, at least one error line of its log matches the pattern, and every other error line is the closing ``TEST FAILED`` line of the test or the ``$stop`` with which Verilator ends a run at its first error. An error line is a line that holds the word error or fatal, in any case. Every other failure of a listed test, such as a further check, a fired assertion, the cycle watchdog, a time-out or a crash, fails the target as it would for a test that is not listed. ``make coverage`` applies the same rule. It also reads ``dv/known_failing_verilator.list``, which lists in the same format the tests that fail only on the Verilator build (``tx_mix_70`` at present), and leaves out the tests of ``dv/coverage/skip.list``, each with its reason.
+A test listed in ``dv/known_failing.list`` is still run by ``make test`` and reported. Each line of the list gives the test name, a pattern in double quotes and the reason. The pattern is a Python regular expression that names the listed miss by its message. A failure of a listed test leaves the target passing only when the run exits with code 1, at least one error line of its log matches the pattern, and every other error line is the closing ``TEST FAILED`` line of the test or the ``$stop`` with which Verilator ends a run at its first error. An error line is a line that holds the word error or fatal, in any case. Every other failure of a listed test, such as a further check, a fired assertion, the cycle watchdog, a time-out or a crash, fails the target as it would for a test that is not listed. ``make coverage`` applies the same rule. It also reads ``dv/known_failing_verilator.list``, which lists in the same format the tests that fail only on the Verilator build (none at present), and leaves out the tests of ``dv/coverage/skip.list``, each with its reason.
 
 Failing tests
 -------------
@@ -9,7 +9,6 @@ Failing tests
 - ``launch_train_25g`` (``dv/known_failing.list``) posts 24 MACsec frames of FRAME_LEN 1,996 on one launch-time class, with launch times 0.70 us apart and a fixed read latency of 1 us. "Limits of the pool" in the specification allows such a train one launch about every 0.68 us, but 7 of the 24 frames complete as LATE at the list seed (``make test TEST=launch_train_25g SEED=160``), and 4 to 10 at seeds 163 to 168 on the simulator. On Verilator (``SIM=verilator make test TEST=launch_train_25g SEED=160``) the test stops at its first error, which is the same LATE frame (cookie 5). The testbench places each gather buffer after a random gap of up to 63 bytes, so about every other buffer crosses a 4 KB boundary and takes 9 reads instead of 8. The reads of consecutive frames overlap in time, and the DMA issues at most 16 reads at a time. The LATE frames at the list seed take 8 to 10 reads, and the memory's read log shows the reads of each issued over 171 to 355 cycles instead of at once, so its last beat comes too late for the frame to reach the store before its launch position. With every buffer aligned to 256 or 2,048 bytes (``+gather_align=256``) all 24 frames complete OK at 0.70 us, and also at 0.66 us. The 0.68 us figure of the specification counts one read round trip from the admission of a frame to its last beat. Not fixed.
 - ``gcl_pool_close`` fails at seeds 171 to 175 on the simulator and at seed 171 on the Verilator build (``make test TEST=gcl_pool_close SEED=171``). Two gated classes that waited at the launch barrier of a higher class hold the whole pool while their gates are closed, and a class that streams 1,996-byte frames at a fixed read latency of 1 us meanwhile reaches 6.83 Gb/s, one frame every 2.365 us. "Limits of the pool" in the specification gives about 8.0 Gb/s from a frame life of about 2.05 us, and the test accepts down to 7.51 Gb/s. The measured period is close to that frame life plus the 126 beats (about 0.32 us) of the eight reads of a frame, which share one read data channel. Whether the specification or the design changes is not decided, so you should plan on about 6.8 Gb/s for such a stream.
 - ``gate_closed_long`` fails at seeds 172, 174 and 175 on the simulator and at seed 172 on the Verilator build (``make test TEST=gate_closed_long SEED=172``). A class streams 1,996-byte frames at a fixed read latency of 1 us, and the ring of a class whose gate closes for 100 us is started with 127 frames 0.5 us after it. About 5.4 to 5.7 us after its TAIL write, which is past the lower bound of 3.61 us but inside the start-up interval of 8.2 us, the stream leaves 1,588 bytes of idle wire at seed 172, and 36 bytes after the next frame (1,916 and 1,004 bytes at seeds 174 and 175, and 2,392 bytes on the Verilator build at seed 172, which also loses 60 bytes after its second frame), and it then runs at line rate to the end of the closed interval. The specification leaves the stream its 40 pages here, so the read IDs that the descriptor prefetches and data reads of the gated ring take during the first round trips of the stream are the likely cause. The test does not measure them. It checks the stream from 1,411 cycles after the TAIL write, so it asks more of the stream than the specification does. If you start a gated ring next to a stream, expect the stream to lose up to about one frame time once.
-- ``tx_mix_85`` and ``tx_mix_periodic_1us`` (``dv/known_failing.list``) keep transmit rings 0 and 1 full with streams that mix 64-byte inline frames and long gathered frames, and both lose start positions 1,477 to 20,804 cycles after the first TAIL write, each just before a gathered frame. Counted from 1,411 cycles after that write, at seeds 180 to 189 on the simulator the 85 % stream lost 1 to 5 positions at 9 seeds (5 positions and 1,252 bytes at the list seed, ``make test TEST=tx_mix_85 SEED=184``), and the periodic stream at a fixed 1 us lost 4 to 13 positions at every seed. A class queue holds 16 records, so a gathered frame of up to 1,996 bytes is admitted with at most 15 short frames (0.54 us of wire time) ahead of it in its class, while its reads and its drain into the page store take up to 1.39 us at 1 us. With 32 records a class the random streams lost less at their list seeds, but classes of inline frames then took up to 24 pool pages each and ``txdma_rate_mixed`` fell below line rate, so the depth was not changed. The periodic stream at 1 us kept losing positions with 64 records, and its read IDs were nearly always in use. Whether the page store or the specification changes is not decided. The read table of "Transmit reads and line rate" in the specification gives the measured losses. ``tx_mix_70`` (70 % inline) and ``tx_mix_periodic`` (the periodic stream at 200 ns to 1 us) lost no position at these seeds on the simulator, but ``tx_mix_70`` loses one position (180 bytes) at its list seed on the Verilator build of ``make coverage`` (``dv/known_failing_verilator.list``).
 - ``throughput`` fails at seed 111 on Verilator, a seed that is run outside CI (``make test SIM=verilator TEST=throughput SEED=111``). Its random-length stream took 29,223 cycles where the start positions of its frames allow 29,213 (24.965 Gb/s), all lost in one gap of 10 cycles before the 1,923-byte frame that follows the first measured frame, 1,626 cycles after the TAIL write. The rings of the stream last carried the inline frames of the test's 64-byte phase, so they do not count as gathered rings and their descriptor prefetches are not held to 8 read IDs. At the start of the stream the prefetches of rings 0, 1 and 2 took all 16 read IDs, and the stream was limited by read IDs until about 3,000 cycles after the TAIL write, with no frame queued ahead in the page store. The specification gives every stream 3,200 cycles to reach line rate, so the test, which measures from 1,411 cycles, asks more of it than the specification does. The cause was found with a trace in a copy of the testbench that is not committed. Whether the specification or the design changes is not decided. Every frame is sent and checked, so no data is lost.
 
 Frame preemption not yet built

@@ -156,6 +156,7 @@ module ul_txdma
       .pop_valid   (pop_valid),
       .pop_ring    (pop_ring),
       .ring_hold   (ring_hold),
+      .class_room  (page.room_record),
       .ring_short  (ring_short),
       .admit_valid (cmd_push),
       .admit_ring  (cmd_in.ring),

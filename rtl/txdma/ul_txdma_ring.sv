@@ -42,6 +42,9 @@ module ul_txdma_ring
     // Rings passed over by admission fetch no further blocks
     input logic [NUM_CLASSES-1:0] ring_hold,
 
+    // Classes with a free record
+    input logic [NUM_CLASSES-1:0] class_room,
+
     // Rings whose next frame needs entries that no returned block holds
     input logic [NUM_CLASSES-1:0] ring_short,
 
@@ -61,6 +64,7 @@ module ul_txdma_ring
   localparam int unsigned GATHER_IDS_MAX = 8;
   localparam int unsigned GATHER_IDS_W = 5;
   localparam int unsigned FEW_BLOCKS = 3;
+  localparam int unsigned FULL_CLASS_BLOCKS = 8;
 
   // Ring state
   logic [      RING_IDX_W-1:0] fetch_index      [NUM_CLASSES];
@@ -168,7 +172,7 @@ module ul_txdma_ring
         // Fetch a part block only for a ring close to running dry. Each read holds an ID
         // for a whole memory latency whatever its length, and a ring kept full by software
         // would otherwise fetch every posted entry alone.
-        cand_work[r] <= ring_enable[r] && !posted_is[0] && (fetch_index[r] < ring_size[r])
+        cand_work[r] <= (ring_enable[r] || ring_needy[r]) && !posted_is[0] && (fetch_index[r] < ring_size[r])
                       && (queue_count[r] != QUEUE_COUNT_W'(RING_QUEUE_DEPTH))
                       && (whole || ring_low[r]);
         cand_entries[r] <= count;
@@ -188,7 +192,7 @@ module ul_txdma_ring
       ring_low[r] = (queue_count[r] <= QUEUE_COUNT_W'(1)) || ring_needy[r];
       ring_few[r] = ring_low[r] || (queue_count[r] <= QUEUE_COUNT_W'(FEW_BLOCKS));
       ring_waiting[r] = !ring_empty[r] && (filled_count[r] == '0) && !data_waiting_q;
-      empty_rings = empty_rings + BLOCK_COUNT_W'(ring_empty[r]);
+      empty_rings = empty_rings + BLOCK_COUNT_W'(ring_starved[r]);
     end
     shared_ok = (free_count > empty_rings);
   end
@@ -197,6 +201,8 @@ module ul_txdma_ring
   // ahead because the read port holds back prefetches of fuller rings while data reads wait.
   assign gather_room = (gather_ids < GATHER_IDS_W'(GATHER_IDS_MAX));
 
+  // A ring whose class has no free record stops at a few blocks, because its frames wait for
+  // the scheduler and more blocks would only take the store from rings that can send.
   always_comb begin
     select_found = 1'b0;
     select_ring  = '0;
@@ -204,7 +210,8 @@ module ul_txdma_ring
       eligible[r] = fetch_enable && cand_work[r] && !just_issued[r] && !ring_hold[r]
                   && (!ring_gather[r] || (gather_room && !ring_waiting[r]))
                   && (queue_count[r] != QUEUE_COUNT_W'(RING_QUEUE_DEPTH))
-                  && (ring_starved[r] || shared_ok);
+                  && (ring_starved[r] || shared_ok)
+                  && (class_room[r] || (queue_count[r] < QUEUE_COUNT_W'(FULL_CLASS_BLOCKS)));
       eligible_starved[r] = eligible[r] && ring_starved[r];
       eligible_low[r] = eligible[r] && ring_low[r];
     end
@@ -398,7 +405,8 @@ module ul_txdma_ring
       ring_needy <= '0;
     end else begin
       for (int r = 0; r < NUM_CLASSES; r++) begin
-        ring_needy[r] <= ring_short[r] && (filled_count[r] == queue_count[r]);
+        ring_needy[r] <= ring_short[r] && (filled_count[r] == queue_count[r]) && class_room[r]
+                       && !ring_hold[r];
       end
     end
   end
