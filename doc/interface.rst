@@ -389,7 +389,7 @@ Class c has its descriptor ring registers at 0x0200 + 32c. A ring is a circular 
      - RW
      - [0] ENABLE, [1] LAUNCH (launch-time release for this class), [2] QBV (the gate list controls this class), [3] CBS (credit-based shaper).
 
-The DMA fetches descriptors of a ring only while its ENABLE and CTRL.TX_ENABLE are 1. Descriptors that it has already fetched are still parsed and their frames admitted after ENABLE has been cleared, so HEAD can move on until it reaches the last fetched entry.
+The DMA fetches descriptors of a ring only while its ENABLE and CTRL.TX_ENABLE are 1. Descriptors that it has already fetched are still parsed and their frames admitted after ENABLE has been cleared, so HEAD can move on until it reaches the last fetched entry or an inline frame whose entries were not all fetched (see "Transmit reads and line rate").
 
 ADDR_L, ADDR_H and SIZE can be written only while ENABLE is 0 and HEAD equals TAIL. Otherwise the write is refused with SLVERR. A SIZE outside 2 to 65535 or at or below TAIL, and a TAIL at or above SIZE, are refused in the same way. The value judged is the register value that the write would leave, after its byte strobes. A TX soft reset sets HEAD and TAIL to 0.
 
@@ -1097,7 +1097,7 @@ Reads are issued no faster than the R channel can return their beats, one beat a
 
 The prefetch store holds 32 blocks, and a ring holds at most 32 of them. A ring that holds a block gets a further one only while more blocks are free than there are rings that hold none, disabled rings included. A ring whose class has no free record gets a further block only while it holds fewer than 8, so that a class whose frames wait for the scheduler leaves the store to the rings that can send. Among the rings that may fetch, a ring that holds no block is served first, then a ring that holds exactly one block, and then the other rings, in each group the highest class first. Blocks in flight count as held. The middle group is needed because the read port holds back a prefetch for a ring with four or more blocks while a data read waits. Served by class alone, such a prefetch of a higher ring would stand in front of a ring whose last block is being parsed, and that ring would run dry while a lower ring whose class lacks only a free record keeps taking blocks.
 
-The parser offers a frame for admission only when every entry of the frame has returned, which is its descriptor and, for an inline frame, the ceil(min(FRAME_LEN, 192) / 64) entries that follow it. Otherwise the frame is not offered, HEAD does not move, and the parser passes over the ring until those entries have returned. The parser therefore never waits in the middle of a frame, and a block in flight on one ring never holds up the others. While none of its blocks is in flight, its class has a free record and no frame of it was refused, a ring whose next frame waits in this way counts as a ring that holds no block in every rule of this section, also in the count of rings that hold none. It is therefore served in the first group and fetched in part blocks, and it is fetched also while its ENABLE is 0, so that a frame whose descriptor was fetched before ENABLE was cleared still completes. An entry whose read returned an error counts as returned, and an inline frame with such an entry completes with status BUS_ERROR and takes all its entries. A ring of SIZE below 2 + ceil(min(FRAME_LEN, 192) / 64) can never hold all the entries of an inline frame, so such a frame waits until a TX soft reset.
+The parser offers a frame for admission only when every entry of the frame has returned, which is its descriptor and, for an inline frame, the ceil(min(FRAME_LEN, 192) / 64) entries that follow it. Otherwise the frame is not offered, HEAD does not move, and the parser passes over the ring until those entries have returned. The parser therefore never waits in the middle of a frame, and a block in flight on one ring never holds up the others. While none of its blocks is in flight, its class has a free record and no frame of it was refused, a ring whose next frame waits in this way counts as a ring that holds no block in every rule of this section, also in the count of rings that hold none. It is therefore served in the first group and fetched in part blocks. A ring is still fetched only while its ENABLE is 1, so a frame whose descriptor was fetched before ENABLE was cleared, and some of whose entries were not, waits with HEAD on its descriptor until ENABLE is set again or a TX soft reset. An entry whose read returned an error counts as returned, and an inline frame with such an entry completes with status BUS_ERROR and takes all its entries. A ring of SIZE below 2 + ceil(min(FRAME_LEN, 192) / 64) can never hold all the entries of an inline frame, so such a frame waits until a TX soft reset.
 
 A gathered frame is written to the page store only when every one of its reads has returned. An inline frame or an error record needs no read and may reach the page store ahead of a gathered frame of another class that waits for its data. Frames of one class always reach the page store in ring order.
 

@@ -95,6 +95,11 @@ module ul_txdma_ring
   logic [PF_ENTRY_COUNT_W-1:0] cand_entries     [NUM_CLASSES];
   logic [     NUM_CLASSES-1:0] just_issued;
 
+  // Look-ahead of the returned entries
+  logic [      PF_BLOCK_W-1:0] look_block       [NUM_CLASSES] [PF_BLOCK_ENTRIES];
+  logic [PF_BLOCK_ENTRIES-1:0] look_held        [NUM_CLASSES];
+  logic [      PF_ENTRY_W-1:0] look_slot        [NUM_CLASSES];
+
   // Selection
   logic [     NUM_CLASSES-1:0] ring_empty;
   logic [     NUM_CLASSES-1:0] ring_starved;
@@ -172,7 +177,7 @@ module ul_txdma_ring
         // Fetch a part block only for a ring close to running dry. Each read holds an ID
         // for a whole memory latency whatever its length, and a ring kept full by software
         // would otherwise fetch every posted entry alone.
-        cand_work[r] <= (ring_enable[r] || ring_needy[r]) && !posted_is[0] && (fetch_index[r] < ring_size[r])
+        cand_work[r] <= ring_enable[r] && !posted_is[0] && (fetch_index[r] < ring_size[r])
                       && (queue_count[r] != QUEUE_COUNT_W'(RING_QUEUE_DEPTH))
                       && (whole || ring_low[r]);
         cand_entries[r] <= count;
@@ -265,8 +270,30 @@ module ul_txdma_ring
     end
   end
 
-  // Count the returned entries from each head, up to one frame of four. The count is a cycle
-  // old, and the parser reads it only for a ring that has not moved its head since.
+  // Count the returned entries from each head, up to one frame of four, in two stages. The
+  // first registers the next four blocks of each ring and the second counts their entries. The
+  // count is two cycles old, and the parser reads it only for a ring that has not moved its
+  // head for longer than that.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      for (int r = 0; r < NUM_CLASSES; r++) begin
+        look_held[r] <= '0;
+        look_slot[r] <= '0;
+        for (int k = 0; k < PF_BLOCK_ENTRIES; k++) begin
+          look_block[r][k] <= '0;
+        end
+      end
+    end else begin
+      for (int r = 0; r < NUM_CLASSES; r++) begin
+        look_slot[r] <= head_slot[r];
+        for (int k = 0; k < PF_BLOCK_ENTRIES; k++) begin
+          look_held[r][k]  <= (QUEUE_COUNT_W'(k) < queue_count[r]);
+          look_block[r][k] <= queue[r][queue_rd[r]+RING_QUEUE_W'(k)];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       for (int r = 0; r < NUM_CLASSES; r++) begin
@@ -279,16 +306,12 @@ module ul_txdma_ring
         run = '0;
         gap = 1'b0;
         for (int k = 0; k < PF_BLOCK_ENTRIES; k++) begin
-          logic [RING_QUEUE_W-1:0] slot;
-          logic [  PF_BLOCK_W-1:0] block;
-          slot  = queue_rd[r] + RING_QUEUE_W'(k);
-          block = queue[r][slot];
-          if ((QUEUE_COUNT_W'(k) >= queue_count[r]) || !block_filled[block]) begin
+          if (!look_held[r][k] || !block_filled[look_block[r][k]]) begin
             gap = 1'b1;
           end
           if (!gap) begin
-            run = run + (PF_ENTRY_COUNT_W + 2)'(block_entries[block])
-                - ((k == 0) ? (PF_ENTRY_COUNT_W + 2)'(head_slot[r]) : '0);
+            run = run + (PF_ENTRY_COUNT_W + 2)'(block_entries[look_block[r][k]])
+                - ((k == 0) ? (PF_ENTRY_COUNT_W + 2)'(look_slot[r]) : '0);
           end
         end
         entry_run[r] <= (run > (PF_ENTRY_COUNT_W + 2)'(PF_BLOCK_ENTRIES))
@@ -398,15 +421,15 @@ module ul_txdma_ring
     end
   end
 
-  // Mark a ring whose next frame waits for entries while none of its blocks is in flight. The
-  // mark is a cycle late, and the cycle after an issue is covered by just_issued.
+  // Mark a ring whose next frame waits for entries while none of its blocks is in flight and
+  // its class could take the frame. The issue of its own block clears the mark at once.
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       ring_needy <= '0;
     end else begin
       for (int r = 0; r < NUM_CLASSES; r++) begin
         ring_needy[r] <= ring_short[r] && (filled_count[r] == queue_count[r]) && class_room[r]
-                       && !ring_hold[r];
+                       && !ring_hold[r] && !(issue && (select_ring == CLASS_W'(r)));
       end
     end
   end
