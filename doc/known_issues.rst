@@ -6,9 +6,9 @@ A test listed in ``dv/known_failing.list`` is still run by ``make test`` and rep
 Failing tests
 -------------
 
-- ``launch_train_25g`` (``dv/known_failing.list``) posts 24 MACsec frames of FRAME_LEN 1,996 on one launch-time class, with launch times 0.70 us apart and a fixed read latency of 1 us. "Limits of the pool" in the specification allows such a train one launch about every 0.68 us, but 7 of the 24 frames complete as LATE at the list seed (``make test TEST=launch_train_25g SEED=160``), and 4 to 10 at seeds 163 to 168 on the simulator. On Verilator (``SIM=verilator make test TEST=launch_train_25g SEED=160``) the test stops at its first error, which is the same LATE frame (cookie 5). The testbench places each gather buffer after a random gap of up to 63 bytes, so about every other buffer crosses a 4 KB boundary and takes 9 reads instead of 8. The reads of consecutive frames overlap in time, and the DMA issues at most 16 reads at a time. The LATE frames at the list seed take 8 to 10 reads, and the memory's read log shows the reads of each issued over 171 to 355 cycles instead of at once, so its last beat comes too late for the frame to reach the store before its launch position. With every buffer aligned to 256 or 2,048 bytes (``+gather_align=256``) all 24 frames complete OK at 0.70 us, and also at 0.66 us. The 0.68 us figure of the specification counts one read round trip from the admission of a frame to its last beat. Not fixed.
+- ``launch_train_25g`` (``dv/known_failing.list``) posts 24 MACsec frames of FRAME_LEN 1,996 on one launch-time class, with launch times 0.70 us apart and a fixed read latency of 1 us. "Limits of the pool" in the specification allows such a train one launch about every 0.68 us, but 3 of the 24 frames complete as LATE at the list seed (``make test TEST=launch_train_25g SEED=160``), and 4 to 9 at seeds 163 to 168 on the simulator. On Verilator (``SIM=verilator make test TEST=launch_train_25g SEED=160``) the test stops at its first error, a LATE frame. The testbench places each gather buffer after a random gap of up to 63 bytes, so about every other buffer crosses a 4 KB boundary and takes 9 reads instead of 8. The reads of consecutive frames overlap in time, and the DMA issues at most 16 reads at a time. A LATE frame takes 8 to 10 reads, which cannot all be issued at once while the reads of the frames before it still hold IDs, so its last beat comes too late for the frame to reach the store before its launch position. With every buffer aligned to 256 or 2,048 bytes (``+gather_align=256``) all 24 frames complete OK at 0.70 us, and also at 0.66 us. The 0.68 us figure of the specification counts one read round trip from the admission of a frame to its last beat. Not fixed.
 - ``gcl_pool_close`` fails at seeds 171 to 175 on the simulator and at seed 171 on the Verilator build (``make test TEST=gcl_pool_close SEED=171``). Two gated classes that waited at the launch barrier of a higher class hold the whole pool while their gates are closed, and a class that streams 1,996-byte frames at a fixed read latency of 1 us meanwhile reaches 6.83 Gb/s, one frame every 2.365 us. "Limits of the pool" in the specification gives about 8.0 Gb/s from a frame life of about 2.05 us, and the test accepts down to 7.51 Gb/s. The measured period is close to that frame life plus the 126 beats (about 0.32 us) of the eight reads of a frame, which share one read data channel. Whether the specification or the design changes is not decided, so you should plan on about 6.8 Gb/s for such a stream.
-- ``gate_closed_long`` fails at seeds 172, 174 and 175 on the simulator and at seed 172 on the Verilator build (``make test TEST=gate_closed_long SEED=172``). A class streams 1,996-byte frames at a fixed read latency of 1 us, and the ring of a class whose gate closes for 100 us is started with 127 frames 0.5 us after it. About 5.4 to 5.7 us after its TAIL write, which is past the lower bound of 3.61 us but inside the start-up interval of 8.2 us, the stream leaves 1,588 bytes of idle wire at seed 172, and 36 bytes after the next frame (1,916 and 1,004 bytes at seeds 174 and 175, and 2,392 bytes on the Verilator build at seed 172, which also loses 60 bytes after its second frame), and it then runs at line rate to the end of the closed interval. The specification leaves the stream its 40 pages here, so the read IDs that the descriptor prefetches and data reads of the gated ring take during the first round trips of the stream are the likely cause. The test does not measure them. It checks the stream from 1,411 cycles after the TAIL write, so it asks more of the stream than the specification does. If you start a gated ring next to a stream, expect the stream to lose up to about one frame time once.
+- ``gate_closed_long`` fails at seeds 172 to 175 on the simulator (``make test TEST=gate_closed_long SEED=172``). A class streams 1,996-byte frames at a fixed read latency of 1 us, and the ring of a class whose gate closes for 100 us is started with 127 frames 0.5 us after it. About 5.5 us after its TAIL write, which is past the lower bound of 3.61 us but inside the start-up interval of 8.2 us, the stream leaves 1,488 to 2,896 bytes of idle wire after its third frame, and up to 268 bytes after another, and it then runs at line rate to the end of the closed interval. Frames 1 to 139 take 35,080 to 35,214 cycles where line rate allows 34,845. The specification leaves the stream its 40 pages here, so the read IDs that the descriptor prefetches and data reads of the gated ring take during the first round trips of the stream are the likely cause. The test does not measure them. It checks the stream from 1,411 cycles after the TAIL write, so it asks more of the stream than the specification does. If you start a gated ring next to a stream, expect the stream to lose up to about one frame time once.
 - ``throughput`` fails at seed 111 on Verilator, a seed that is run outside CI (``make test SIM=verilator TEST=throughput SEED=111``). Its random-length stream took 29,223 cycles where the start positions of its frames allow 29,213 (24.965 Gb/s), all lost in one gap of 10 cycles before the 1,923-byte frame that follows the first measured frame, 1,626 cycles after the TAIL write. The rings of the stream last carried the inline frames of the test's 64-byte phase, so they do not count as gathered rings and their descriptor prefetches are not held to 8 read IDs. At the start of the stream the prefetches of rings 0, 1 and 2 took all 16 read IDs, and the stream was limited by read IDs until about 3,000 cycles after the TAIL write, with no frame queued ahead in the page store. The specification gives every stream 3,200 cycles to reach line rate, so the test, which measures from 1,411 cycles, asks more of it than the specification does. The cause was found with a trace in a copy of the testbench that is not committed. Whether the specification or the design changes is not decided. Every frame is sent and checked, so no data is lost.
 
 Frame preemption not yet built
@@ -48,6 +48,11 @@ Limits of the design
 - A receive frame is decrypted with the SCI that its SC holds when the engine starts on it, and a change of RX_SC_SCI does not move the generation number. If you commit a new SCI for an SC while its frames are in flight, those frames can fail their ICV check. No test covers this case.
 - A MACsec frame of 25 to 31 bytes with an SCI holds one line of the receive frame buffer until the next record is taken. Such frames are always discarded as too short, so nothing else is affected.
 - SA_PN reads 0 both for a receive SA whose next PN is 2^64 and for one installed with KEY_INIT_PN 0 that has accepted no frame since. No status bit tells the two apart.
+
+- A transmit ring whose SIZE is below 2 + ceil(min(FRAME_LEN, 192) / 64) can never hold every entry of an inline frame, so such a frame is never offered and its ring stops until a TX soft reset (see "Transmit reads and line rate"). No register write refuses such a SIZE.
+- When the read of a descriptor block fails, each of its entries completes as a one-entry BUS_ERROR record. If the block ends inside an inline frame whose data entries lie in the next block, and that block reads without error, those data entries are parsed as descriptors. Payload bytes that form a well-formed descriptor then send a frame from addresses that software did not post.
+- A frame whose entries are still being fetched waits for a free prefetch block like any other ring. While every block is held by rings whose classes cannot send (for example behind closed gates), it waits until one of them sends.
+- A frame whose descriptor was fetched before its ring's ENABLE was cleared, and some of whose entries were not, waits with HEAD on its descriptor until ENABLE is set again or a TX soft reset, so the ring is not empty and its base and size cannot be changed meanwhile.
 
 Verification gaps
 -----------------
