@@ -88,6 +88,7 @@ Tool and flow points
 
 - Layout is unit by unit. ul_top is synthesized and timed but not laid out, and each unit's ports are timed with a maximum delay of 512 ps and a minimum delay of 0 ps against the clock pin of one of the unit's own flip-flops, which stands for a far-side register on a balanced top-level tree, so hold across unit boundaries and the skew between units are checked by no layout.
 - Some units have combinational paths from an input port to an output port (ul_gcm from ``key_port.wr_req`` and ``rx_ks.start`` to ``key_port.wr_grant``, ul_txdma from ``cfg.txc_size`` to ``tx_cpl.ready``, ul_phc from the clock register writes to ``cfg.phc_busy``, ul_txmac from ``cfg.rate_10g`` to ``xgmii_tx_valid``, and ul_secy_tx from ``release_bus.token`` to ``ks.start_pn``). Each unit's layout gives such a path the 512 ps budget of a registered far side, so a chain of them across units is timed only by ``make synth_top``.
+- ``make synth_top`` gives the whole ``ul_top`` a static slack of -232.4 ps at the slow corner, before repair and with wires estimated by fan-out alone, on 19 paths inside ul_rxdma from the steering ring of its placement stage (``u_place.steer_ring``) to the line address of its read stage (``u_read.line_addr``), 31 cells deep, and -105.2 ps on the ring head pointer of ul_txdma (``u_ring.queue_rd``). The estimate of the same run after repair meets the clock with 267 ps to spare. The synthesis of each unit alone gives these paths positive static slack, and the layouts of both units meet timing with +175.1 ps or more. The RTL of these paths was not changed, and the gap to the earlier figure of +19.1 ps comes from the larger design. Not fixed.
 - The router's own DRC count is the only rule check of the layouts. No KLayout DRC or LVS of the GDS is run, because the ASAP7 platform has no sign-off deck beyond the flow's.
 - Hold repair adds 433 to 4,967 buffers a unit in the current run of ``make pnr`` (3,056 in ul_csr, 4,967 in ul_txsched). An earlier analysis of ul_csr found them on short input paths, because each unit is timed against a far-side register on its own clock tree, so an input path must cover the hold time, the uncertainty and the repair margin by itself. A top-level layout with one balanced tree would likely need fewer, and none was run.
 - The equivalence proofs start from a two-cycle reset with the registers free, and the macros are boxes compared at their pins, so their contents are not covered.
