@@ -97,6 +97,10 @@ module tb_txdma;
   bit                      rate_check;
   bit                      block_frames;
   int unsigned             blocks_max;
+  bit                      hold_open;
+  int unsigned             launch_pct;
+  int unsigned             sink_sci_bytes;
+  bit                      directed;
 
   // Memory and error marks
   bit              [127:0] mem                 [longint unsigned];
@@ -227,6 +231,10 @@ module tb_txdma;
     rate_check = 1'b1;
     block_frames = 1'b0;
     blocks_max = 7;
+    hold_open = 1'b0;
+    launch_pct = 40;
+    sink_sci_bytes = SCI_BYTES;
+    directed = 1'b0;
     pool_full = 1'b0;
     cpl_resize = 1'b0;
     case (test_name)
@@ -420,6 +428,37 @@ module tb_txdma;
           hold_cycles = 20000;
           rate_check = 1'b0;
         end
+      end
+      "full_class_blocks": begin
+        // Class 7 is kept back with 32 one-page untimed frames, which the open share admits. A
+        // held class would run out of its 16 pages first, and a timed one of its pool share, and
+        // be refused rather than lack a record.
+        // Ring 0 streams 64-byte inline frames, timed at 112 wire bytes each.
+        line_sink = 1'b1;
+        ring_mask = 8'h81;
+        inline_rings = 8'h81;
+        inline_len = 64;
+        ring_size_cfg = 1024;
+        ar_stall_pct = 0;
+        aw_stall_pct = 0;
+        w_stall_pct = 0;
+        r_gap_pct = 0;
+        wr_stall_pct = 25;
+        fr_stall_pct = 0;
+        rsv_stall_pct = 0;
+        cpl_pct = 0;
+        measure = 1'b1;
+        hold_mask = 8'h80;
+        hold_open = 1'b1;
+        hold_from = 0;
+        hold_until = frame_total;
+        sink_sci_bytes = 0;
+        launch_pct = 0;
+      end
+      "deferred_disable", "deferred_errors": begin
+        directed  = 1'b1;
+        ring_mask = 8'h03;
+        cpl_pct   = 0;
       end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
@@ -953,6 +992,7 @@ module tb_txdma;
   int unsigned                       sink_used       [NUM_CLASSES];
   int unsigned                       sink_lines;
   logic            [NUM_CLASSES-1:0] sink_hold;
+  logic            [NUM_CLASSES-1:0] sink_share_hold;
   logic            [NUM_CLASSES-1:0] sink_held;
   logic            [NUM_CLASSES-1:0] sink_timed;
   bit                                link_busy;
@@ -1005,10 +1045,13 @@ module tb_txdma;
       sink_held  <= '0;
       sink_timed <= '0;
     end else begin
-      sink_held <= sink_hold;
+      sink_held <= sink_share_hold;
       if (page.rsv_valid) sink_timed[page.rsv_class] <= page.rsv_timed;
     end
   end
+
+  // A class kept back without being held takes the open share
+  assign sink_share_hold = hold_open ? '0 : sink_hold;
 
   // Pages class c could still reserve, at most ROOM_MAX
   function automatic int unsigned sink_room_pages(int unsigned c);
@@ -1031,7 +1074,7 @@ module tb_txdma;
         page.room_record[c] <= 1'b0;
       end else if (line_sink) begin
         if ((page.rsv_valid && (page.rsv_ready || ((page.rsv_class == CLASS_W'(c))
-            && (page.rsv_timed != sink_timed[c])))) || (sink_hold[c] != sink_held[c])) begin
+            && (page.rsv_timed != sink_timed[c])))) || (sink_share_hold[c] != sink_held[c])) begin
           page.room_pages[c] <= '0;
         end else begin
           page.room_pages[c] <= 4'(sink_room_pages(c));
@@ -1124,7 +1167,7 @@ module tb_txdma;
               end else begin
                 link_busy  = 1'b1;
                 link_class = c;
-                link_left  = head.len + WIRE_OVERHEAD;
+                link_left  = head.len + WIRE_OVERHEAD - SCI_BYTES + sink_sci_bytes;
                 link_done  = 0;
                 link_pages = head.pages;
                 link_freed = 0;
@@ -1304,7 +1347,7 @@ module tb_txdma;
     exp.cookie = 16'($urandom);
     exp.sc = 8'($urandom % TX_SCS);
     exp.macsec = block_frames || chance(50);
-    exp.launch = chance(40);
+    exp.launch = chance(launch_pct);
     sec = {31'd0, 33'($urandom) | {$urandom} << 1};
     sec = sec & 64'h1_FFFF_FFFF;
     ns = $urandom % 1_000_000_000;
@@ -1702,6 +1745,242 @@ module tb_txdma;
   endtask
 
   // ------------------------------------------------------------------
+  // Prefetch blocks of a full class
+  // ------------------------------------------------------------------
+  localparam int unsigned FULL_RING = 7;
+  localparam int unsigned FULL_BLOCK_LIMIT = 8;
+  // Cycles the class must have lacked a record before a fetch is judged against the limit
+  localparam int unsigned FULL_SETTLE = 8;
+
+  // Ends of the issued reads of the ring, in entries counted from reset
+  longint unsigned full_block_ends[$];
+  longint unsigned full_issued;
+  longint unsigned full_consumed;
+  int unsigned     full_head_seen;
+  int unsigned     full_cycles;
+  int unsigned     full_reads;
+  int unsigned     full_held_max;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      full_block_ends.delete();
+      full_issued = 0;
+      full_consumed = 0;
+      full_head_seen = 0;
+      full_cycles = 0;
+      full_reads = 0;
+      full_held_max = 0;
+    end else if (test_name == "full_class_blocks") begin
+      automatic longint unsigned base = ring_base(FULL_RING);
+
+      // Retire blocks whose entries HEAD has passed
+      full_consumed += (int'(cfg.txr_head[FULL_RING]) + ring_size_cfg - full_head_seen) %
+          ring_size_cfg;
+      full_head_seen = cfg.txr_head[FULL_RING];
+      while ((full_block_ends.size() != 0) && (full_block_ends[0] <= full_consumed)) begin
+        void'(full_block_ends.pop_front());
+      end
+
+      // Count the cycles the class has had no free record
+      if (sink_count[FULL_RING] >= SINK_QUEUE_FRAMES) full_cycles++;
+      else full_cycles = 0;
+
+      // Judge each read of the ring against the blocks it already holds
+      if (axi.ar_valid && axi.ar_ready && (axi.ar_addr >= base)
+          && (axi.ar_addr < base + 64 * ring_size_cfg)) begin
+        automatic int unsigned entries = (axi.ar_len + 1) * 16 / TX_DESC_BYTES;
+        if (full_cycles > FULL_SETTLE) begin
+          full_reads++;
+          if (full_block_ends.size() >= FULL_BLOCK_LIMIT) begin
+            fail($sformatf(
+                 "ring %0d fetched a block at cycle %0d while holding %0d with its class full",
+                 FULL_RING,
+                 cycle,
+                 full_block_ends.size()
+                 ));
+          end
+        end
+        full_issued += entries;
+        full_block_ends.push_back(full_issued);
+      end
+      // Track the blocks held while the sink keeps the class back
+      if (sink_hold[FULL_RING] && (full_cycles > FULL_SETTLE)
+          && (full_block_ends.size() > full_held_max)) begin
+        full_held_max = full_block_ends.size();
+      end
+    end
+  end
+
+  // Fill class 7, then keep its ring full while ring 0 streams
+  task automatic produce_full_class();
+    $display("[tb_txdma] posting %0d frames on ring %0d to fill its class", SINK_QUEUE_FRAMES,
+             FULL_RING);
+    repeat (SINK_QUEUE_FRAMES) post_frame(FULL_RING);
+    wait (sink_count[FULL_RING] == SINK_QUEUE_FRAMES);
+    $display("[tb_txdma] class %0d has no free record at cycle %0d, HEAD %0d", FULL_RING, cycle,
+             cfg.txr_head[FULL_RING]);
+    repeat (2 * FULL_SETTLE) @(posedge clk);
+    while (ring_used(FULL_RING) + 2 < ring_size_cfg) post_frame(FULL_RING);
+    $display("[tb_txdma] ring %0d full with %0d entries, streaming ring 0", FULL_RING, ring_used(
+             FULL_RING));
+    while (posted < frame_total) begin
+      post_frame(0);
+      if (posted % 500 == 0) $display("[tb_txdma] posted %0d, received %0d", posted, received);
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // Frames that wait for entries fetched after their descriptor
+  // ------------------------------------------------------------------
+  localparam int unsigned DEFERRED_TIMEOUT = 20000;
+  // Cycles to watch a disabled ring, more than two round trips
+  localparam int unsigned DEFERRED_QUIET = 2000;
+
+  int              deferred_ring;
+  int unsigned     deferred_limit;
+  int unsigned     deferred_reads;
+  longint unsigned deferred_ar_cycle[$];
+
+  // Note every read of the watched ring, and fail a read at or past the limit while disabled
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      deferred_ring  = -1;
+      deferred_reads = 0;
+      deferred_ar_cycle.delete();
+    end else if (directed && (deferred_ring >= 0) && axi.ar_valid && axi.ar_ready) begin
+      automatic longint unsigned base = ring_base(deferred_ring);
+      if ((axi.ar_addr >= base) && (axi.ar_addr < base + 64 * ring_size_cfg)) begin
+        automatic int unsigned first = (axi.ar_addr - base) / TX_DESC_BYTES;
+        automatic int unsigned last = first + ((axi.ar_len + 1) * 16 - 1) / TX_DESC_BYTES;
+        automatic
+        bit
+        off = !cfg.txr_enable[deferred_ring]
+            && !rings_on_before[0][deferred_ring] && !rings_on_before[1][deferred_ring]
+            && !rings_on_before[2][deferred_ring];
+        deferred_ar_cycle.push_back(cycle);
+        $display("[tb_txdma] ring %0d read of entries %0d to %0d at cycle %0d, ENABLE %0d",
+                 deferred_ring, first, last, cycle, !off);
+        if (off) begin
+          deferred_reads++;
+          if (last >= deferred_limit) begin
+            fail($sformatf(
+                 "ring %0d read entries %0d to %0d while disabled, none at or past %0d expected",
+                 deferred_ring,
+                 first,
+                 last,
+                 deferred_limit
+                 ));
+          end
+        end
+      end
+    end
+  end
+
+  task automatic wait_head(input int unsigned ring, input int unsigned index, input string what);
+    int unsigned waited = 0;
+    while (cfg.txr_head[ring] != RING_IDX_W'(index)) begin
+      @(posedge clk);
+      waited++;
+      if (waited > DEFERRED_TIMEOUT) begin
+        fail($sformatf(
+             "ring %0d HEAD %0d never reached %0d (%s)", ring, cfg.txr_head[ring], index, what));
+        return;
+      end
+    end
+    $display("[tb_txdma] ring %0d HEAD at %0d at cycle %0d (%s)", ring, index, cycle, what);
+  endtask
+
+  task automatic wait_received(input int unsigned count);
+    int unsigned waited = 0;
+    while (received < count) begin
+      @(posedge clk);
+      waited++;
+      if (waited > DEFERRED_TIMEOUT) begin
+        fail($sformatf("frame %0d never reached the page store", count));
+        return;
+      end
+    end
+  endtask
+
+  // One round on a fresh ring: a 192-byte inline frame whose descriptor is alone in the first
+  // block, since the ring starts one entry before a 4 KB boundary, and whose three data entries
+  // come in a later block. With disable_ring set, ENABLE is cleared in the cycle after the AR of the
+  // first block. A 64-byte inline frame follows at entries 4 and 5.
+  task automatic deferred_round(input int unsigned ring, input bit disable_ring, input bit error);
+    longint unsigned cleared_at;
+    int unsigned reads_before;
+    int unsigned base_received = received;
+    $display("[tb_txdma] round on ring %0d: ENABLE cleared %0d, data entries failing %0d", ring,
+             disable_ring, error);
+    deferred_ring  = ring;
+    deferred_limit = 4;
+    deferred_ar_cycle.delete();
+    reads_before = deferred_reads;
+
+    // Post the long frame and, with the ring left enabled, the next one with it
+    inline_rings = NUM_CLASSES'(1) << ring;
+    inline_len   = INLINE_MAX;
+    data_err_pct = error ? 100 : 0;
+    post_frame(ring);
+    data_err_pct = 0;
+    inline_len   = 64;
+    if (!disable_ring) post_frame(ring);
+
+    if (disable_ring) begin
+      // Clear ENABLE at the AR of the descriptor block
+      while (!(axi.ar_valid && axi.ar_ready && (axi.ar_addr == ring_base(ring)))) @(posedge clk);
+      cfg.txr_enable[ring] <= 1'b0;
+      cleared_at = cycle;
+      @(posedge clk);
+      $display("[tb_txdma] ring %0d ENABLE cleared after the descriptor AR at cycle %0d", ring,
+               cleared_at);
+    end
+
+    wait_head(ring, 4, "long frame taken");
+    wait_received(base_received + 1);
+    if (disable_ring) begin
+      if (deferred_ar_cycle.size() < 2) begin
+        fail($sformatf("ring %0d: data entries not read after the descriptor block", ring));
+      end else if (deferred_ar_cycle[1] <= cleared_at) begin
+        fail($sformatf(
+             "ring %0d: second block read at cycle %0d, before ENABLE was cleared",
+             ring,
+             deferred_ar_cycle[1]
+             ));
+      end
+      if (deferred_reads == reads_before) begin
+        fail($sformatf("ring %0d: no read while disabled, so the deferred fetch was not seen", ring
+             ));
+      end
+
+      // A frame posted while the ring is disabled must not be fetched
+      post_frame(ring);
+      repeat (DEFERRED_QUIET) @(posedge clk);
+      if (cfg.txr_head[ring] != RING_IDX_W'(4)) begin
+        fail($sformatf(
+             "ring %0d HEAD %0d moved while disabled, 4 expected", ring, cfg.txr_head[ring]));
+      end
+      if (received != base_received + 1) fail($sformatf("ring %0d sent while disabled", ring));
+      $display("[tb_txdma] ring %0d idle while disabled, enabling at cycle %0d", ring, cycle);
+      cfg.txr_enable[ring] <= 1'b1;
+    end
+    wait_head(ring, 6, "next frame taken");
+    wait_received(base_received + 2);
+    deferred_ring = -1;
+  endtask
+
+  task automatic produce_deferred();
+    if (test_name == "deferred_disable") begin
+      deferred_round(0, 1'b1, 1'b0);
+      deferred_round(1, 1'b1, 1'b0);
+    end else begin
+      deferred_round(0, 1'b0, 1'b1);
+      deferred_round(1, 1'b1, 1'b1);
+    end
+    frame_total = posted;
+  endtask
+
+  // ------------------------------------------------------------------
   // Main sequence
   // ------------------------------------------------------------------
   initial begin
@@ -1753,7 +2032,13 @@ module tb_txdma;
     cpl_enable = 1'b1;
 
     fork
-      begin
+      if (directed) begin
+        produce_deferred();
+        producer_done = 1'b1;
+      end else if (test_name == "full_class_blocks") begin
+        produce_full_class();
+        producer_done = 1'b1;
+      end else begin
         while (posted < frame_total) begin
           int unsigned ring;
           if (producer_pause) begin
@@ -1852,6 +2137,12 @@ module tb_txdma;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (hold_mask[c] && !full_seen[c]) fail($sformatf("held class %0d never became full", c));
     end
+    if (test_name == "full_class_blocks") begin
+      $display("[tb_txdma] ring %0d: %0d reads with its class full, %0d blocks held at most %s",
+               FULL_RING, full_reads, full_held_max, "in the hold");
+      if (full_reads == 0) fail($sformatf("ring %0d never fetched with its class full", FULL_RING));
+    end
+    if (directed) $display("[tb_txdma] %0d reads of disabled rings", deferred_reads);
     if (hold_mask == '1) begin
       $display("[tb_txdma] buffer reads in the second half of the hold: %0d", held_reads);
       if (held_reads != 0) fail($sformatf("%0d buffer reads with every class full", held_reads));
