@@ -457,7 +457,7 @@ module tb_txdma;
       end
       "deferred_disable", "deferred_errors": begin
         directed  = 1'b1;
-        ring_mask = 8'h03;
+        ring_mask = 8'h07;
         cpl_pct   = 0;
       end
       default: $fatal(1, "unknown test %s", test_name);
@@ -1836,18 +1836,25 @@ module tb_txdma;
   // Cycles to watch a disabled ring, more than two round trips
   localparam int unsigned DEFERRED_QUIET = 2000;
 
-  int              deferred_ring;
-  int unsigned     deferred_limit;
-  int unsigned     deferred_reads;
-  longint unsigned deferred_ar_cycle[$];
+  int                     deferred_ring;
+  int unsigned            deferred_limit;
+  int unsigned            deferred_reads;
+  logic            [15:0] deferred_ids;
+  longint unsigned        deferred_ar_cycle[$];
 
-  // Note every read of the watched ring, and fail a read at or past the limit while disabled
+  // Note every read of the watched ring. While it is disabled, fail a read at or past the limit
+  // and a read issued while another of its reads is in flight. A read whose last beat comes in
+  // the same cycle counts as returned.
   always @(posedge clk) begin
     if (!rst_n) begin
       deferred_ring  = -1;
       deferred_reads = 0;
+      deferred_ids   = '0;
       deferred_ar_cycle.delete();
-    end else if (directed && (deferred_ring >= 0) && axi.ar_valid && axi.ar_ready) begin
+    end else if (directed) begin
+      if (axi.r_valid && axi.r_ready && axi.r_last) deferred_ids[axi.r_id] = 1'b0;
+    end
+    if (rst_n && directed && (deferred_ring >= 0) && axi.ar_valid && axi.ar_ready) begin
       automatic longint unsigned base = ring_base(deferred_ring);
       if ((axi.ar_addr >= base) && (axi.ar_addr < base + 64 * ring_size_cfg)) begin
         automatic int unsigned first = (axi.ar_addr - base) / TX_DESC_BYTES;
@@ -1860,6 +1867,18 @@ module tb_txdma;
         deferred_ar_cycle.push_back(cycle);
         $display("[tb_txdma] ring %0d read of entries %0d to %0d at cycle %0d, ENABLE %0d",
                  deferred_ring, first, last, cycle, !off);
+        if (off && (deferred_ids != '0)) begin
+          fail($sformatf(
+               "ring %0d read entries %0d to %0d while disabled with %0d of its reads in flight",
+               deferred_ring,
+               first,
+               last,
+               $countones(
+                   deferred_ids
+               )
+               ));
+        end
+        deferred_ids[axi.ar_id] = 1'b1;
         if (off) begin
           deferred_reads++;
           if (last >= deferred_limit) begin
@@ -1914,6 +1933,7 @@ module tb_txdma;
              disable_ring, error);
     deferred_ring  = ring;
     deferred_limit = 4;
+    deferred_ids   = '0;
     deferred_ar_cycle.delete();
     reads_before = deferred_reads;
 
@@ -1969,10 +1989,54 @@ module tb_txdma;
     deferred_ring = -1;
   endtask
 
+  // Two 192-byte inline frames and a 64-byte one posted together, with ENABLE cleared at the AR
+  // of the first descriptor. Only the first frame's descriptor is fetched before the clear. How
+  // far the ring may read on while disabled is not bounded by the specification beyond that
+  // frame, so the reach is only reported. The reads themselves are checked as in every round.
+  task automatic deferred_chain(input int unsigned ring);
+    longint unsigned cleared_at;
+    int unsigned reads_before;
+    int unsigned base_received = received;
+    $display("[tb_txdma] chain on ring %0d: three inline frames, ENABLE cleared", ring);
+    deferred_ring  = ring;
+    deferred_limit = ring_size_cfg;
+    deferred_ids   = '0;
+    deferred_ar_cycle.delete();
+    reads_before = deferred_reads;
+
+    // Post the three frames at once
+    inline_rings = NUM_CLASSES'(1) << ring;
+    inline_len   = INLINE_MAX;
+    post_frame(ring);
+    post_frame(ring);
+    inline_len = 64;
+    post_frame(ring);
+
+    // Clear ENABLE at the AR of the first descriptor
+    while (!(axi.ar_valid && axi.ar_ready && (axi.ar_addr == ring_base(ring)))) @(posedge clk);
+    cfg.txr_enable[ring] <= 1'b0;
+    cleared_at = cycle;
+    @(posedge clk);
+    $display("[tb_txdma] ring %0d ENABLE cleared after the descriptor AR at cycle %0d", ring,
+             cleared_at);
+
+    // Check the first frame, then report how far the ring went while disabled
+    wait_received(base_received + 1);
+    repeat (DEFERRED_QUIET) @(posedge clk);
+    $display("[tb_txdma] ring %0d while disabled: HEAD %0d, %0d frames sent, %0d reads %s", ring,
+             cfg.txr_head[ring], received - base_received, deferred_reads - reads_before,
+             "(reported, not checked)");
+    cfg.txr_enable[ring] <= 1'b1;
+    wait_head(ring, 10, "every frame taken");
+    wait_received(base_received + 3);
+    deferred_ring = -1;
+  endtask
+
   task automatic produce_deferred();
     if (test_name == "deferred_disable") begin
       deferred_round(0, 1'b1, 1'b0);
       deferred_round(1, 1'b1, 1'b0);
+      deferred_chain(2);
     end else begin
       deferred_round(0, 1'b0, 1'b1);
       deferred_round(1, 1'b1, 1'b1);
