@@ -1843,7 +1843,7 @@ module tb_txdma;
   longint unsigned        deferred_ar_cycle[$];
 
   // Note every read of the watched ring. While it is disabled, fail a read at or past the limit
-  // and a read issued while another of its reads is in flight. A read whose last beat comes in
+  // (every read, with a limit of 0) and a read issued while another of its reads is in flight. A read whose last beat comes in
   // the same cycle counts as returned.
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1924,18 +1924,18 @@ module tb_txdma;
   // One round on a fresh ring: a 192-byte inline frame whose descriptor is alone in the first
   // block, since the ring starts one entry before a 4 KB boundary, and whose three data entries
   // come in a later block. With disable_ring set, ENABLE is cleared in the cycle after the AR of the
-  // first block. A 64-byte inline frame follows at entries 4 and 5.
+  // first block, and the frame must wait, unfetched and with HEAD on its descriptor, until ENABLE
+  // is set again. A 64-byte inline frame follows at entries 4 and 5.
   task automatic deferred_round(input int unsigned ring, input bit disable_ring, input bit error);
     longint unsigned cleared_at;
-    int unsigned reads_before;
+    longint unsigned enabled_at;
     int unsigned base_received = received;
     $display("[tb_txdma] round on ring %0d: ENABLE cleared %0d, data entries failing %0d", ring,
              disable_ring, error);
     deferred_ring  = ring;
-    deferred_limit = 4;
+    deferred_limit = 0;
     deferred_ids   = '0;
     deferred_ar_cycle.delete();
-    reads_before = deferred_reads;
 
     // Post the long frame and, with the ring left enabled, the next one with it
     inline_rings = NUM_CLASSES'(1) << ring;
@@ -1954,35 +1954,30 @@ module tb_txdma;
       @(posedge clk);
       $display("[tb_txdma] ring %0d ENABLE cleared after the descriptor AR at cycle %0d", ring,
                cleared_at);
+
+      // Check that the frame waits while the ring is disabled, also with a frame posted behind it
+      post_frame(ring);
+      repeat (DEFERRED_QUIET) @(posedge clk);
+      if (cfg.txr_head[ring] != RING_IDX_W'(0)) begin
+        fail($sformatf(
+             "ring %0d HEAD %0d moved while disabled, 0 expected", ring, cfg.txr_head[ring]));
+      end
+      if (received != base_received) fail($sformatf("ring %0d sent while disabled", ring));
+      if (deferred_ar_cycle.size() != 1) begin
+        fail($sformatf(
+             "ring %0d: %0d reads while disabled, none expected", ring, deferred_ar_cycle.size() - 1
+             ));
+      end
+      $display("[tb_txdma] ring %0d waits while disabled, enabling at cycle %0d", ring, cycle);
+      cfg.txr_enable[ring] <= 1'b1;
+      enabled_at = cycle;
     end
 
     wait_head(ring, 4, "long frame taken");
     wait_received(base_received + 1);
-    if (disable_ring) begin
-      if (deferred_ar_cycle.size() < 2) begin
-        fail($sformatf("ring %0d: data entries not read after the descriptor block", ring));
-      end else if (deferred_ar_cycle[1] <= cleared_at) begin
-        fail($sformatf(
-             "ring %0d: second block read at cycle %0d, before ENABLE was cleared",
-             ring,
-             deferred_ar_cycle[1]
-             ));
-      end
-      if (deferred_reads == reads_before) begin
-        fail($sformatf("ring %0d: no read while disabled, so the deferred fetch was not seen", ring
-             ));
-      end
-
-      // A frame posted while the ring is disabled must not be fetched
-      post_frame(ring);
-      repeat (DEFERRED_QUIET) @(posedge clk);
-      if (cfg.txr_head[ring] != RING_IDX_W'(4)) begin
-        fail($sformatf(
-             "ring %0d HEAD %0d moved while disabled, 4 expected", ring, cfg.txr_head[ring]));
-      end
-      if (received != base_received + 1) fail($sformatf("ring %0d sent while disabled", ring));
-      $display("[tb_txdma] ring %0d idle while disabled, enabling at cycle %0d", ring, cycle);
-      cfg.txr_enable[ring] <= 1'b1;
+    if (disable_ring && ((deferred_ar_cycle.size() < 2) || (deferred_ar_cycle[1] <= enabled_at)))
+    begin
+      fail($sformatf("ring %0d: data entries not read after ENABLE was set again", ring));
     end
     wait_head(ring, 6, "next frame taken");
     wait_received(base_received + 2);
@@ -1990,19 +1985,16 @@ module tb_txdma;
   endtask
 
   // Two 192-byte inline frames and a 64-byte one posted together, with ENABLE cleared at the AR
-  // of the first descriptor. Only the first frame's descriptor is fetched before the clear. How
-  // far the ring may read on while disabled is not bounded by the specification beyond that
-  // frame, so the reach is only reported. The reads themselves are checked as in every round.
+  // of the first descriptor. Nothing more of the ring may be read while it is disabled, and every
+  // frame must go once ENABLE is set again.
   task automatic deferred_chain(input int unsigned ring);
     longint unsigned cleared_at;
-    int unsigned reads_before;
     int unsigned base_received = received;
     $display("[tb_txdma] chain on ring %0d: three inline frames, ENABLE cleared", ring);
     deferred_ring  = ring;
-    deferred_limit = ring_size_cfg;
+    deferred_limit = 0;
     deferred_ids   = '0;
     deferred_ar_cycle.delete();
-    reads_before = deferred_reads;
 
     // Post the three frames at once
     inline_rings = NUM_CLASSES'(1) << ring;
@@ -2020,12 +2012,13 @@ module tb_txdma;
     $display("[tb_txdma] ring %0d ENABLE cleared after the descriptor AR at cycle %0d", ring,
              cleared_at);
 
-    // Check the first frame, then report how far the ring went while disabled
-    wait_received(base_received + 1);
+    // Check that the ring waits, then that every frame goes
     repeat (DEFERRED_QUIET) @(posedge clk);
-    $display("[tb_txdma] ring %0d while disabled: HEAD %0d, %0d frames sent, %0d reads %s", ring,
-             cfg.txr_head[ring], received - base_received, deferred_reads - reads_before,
-             "(reported, not checked)");
+    if (cfg.txr_head[ring] != RING_IDX_W'(0)) begin
+      fail($sformatf("ring %0d HEAD %0d moved while disabled, 0 expected", ring, cfg.txr_head[ring]
+           ));
+    end
+    if (received != base_received) fail($sformatf("ring %0d sent while disabled", ring));
     cfg.txr_enable[ring] <= 1'b1;
     wait_head(ring, 10, "every frame taken");
     wait_received(base_received + 3);
