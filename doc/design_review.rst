@@ -673,3 +673,63 @@ The plan for the transmit half of frame preemption (IEEE Std 802.3, clause 99), 
      - Minor
      - The read stream realigns every continuation to its cut byte. The cost of a cut and the wait of an express frame count the rounding.
      - Partly by the unit tests of the cut planner (``txsched_cut_*``, the rounding of the next /S/). The realignment has no test yet; planned: continuations at every byte of a word, compared with the model.
+
+Eleventh review
+---------------
+
+The change that gives every transmit class 32 records, defers a frame whose ring entries are still in flight, lets a ring with up to three blocks alternate with data reads and paces reads to the R channel was reviewed from its specification by a reviewer who had no part in it. The specification carries each fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - The start-up rule promises every start position after 3,200 cycles to every stream of the read table with N at most 16, and the periodic stream at a fixed 1 us (N 15.0) lost positions at three of ten seeds long after that.
+     - Serious
+     - The design now holds that stream at line rate: reads are paced to the R channel and a ring with up to three blocks alternates with data reads. The read table rates the row yes, and the specification gives the measured rates.
+     - ``tx_mix_periodic_1us`` at seeds 180 to 189, ``tx_mix_periodic_long``.
+   * - L2
+     - Classes 1 to 7 are full behind closed gates and their rings hold every prefetch block but one. Ring 6 defers a 192-byte inline frame and, served like a ring that holds no block, takes the block kept for ring 0, whose class has room and an open gate. Ring 0 then sends nothing until a gate opens.
+     - Serious
+     - A deferred ring is served like a ring that holds no block only while its class has a free record and no frame of it was refused, and it then counts among the rings that hold none, so the reserve grows with it.
+     - No test builds the closed-gate case. ``txdma_full_class_blocks`` covers a full class next to a streaming ring.
+   * - L3
+     - Ring 7's class holds 32 records behind a closed gate with more than 100 entries posted. It keeps fetching while blocks are free beyond the reserve, up to 26 blocks, and ring 0's stream of 64-byte inline frames at 1 us gets about two blocks, near 3.3 Gb/s.
+     - Serious
+     - A ring whose class has no free record gets a further block only while it holds fewer than 8.
+     - ``txdma_full_class_blocks`` (ring 0 at 25.00 Gb/s, ring 7 at most 8 blocks).
+   * - L4
+     - ENABLE is cleared while an inline frame's descriptor has been fetched and its data entries have not. The frame waits, HEAD stays on its descriptor, and a drain sequence that waits for HEAD to reach TAIL never ends.
+     - Minor
+     - The ring is still fetched only while ENABLE is 1. The specification states that such a frame waits until ENABLE is set again or a TX soft reset, and the known issues list the case.
+     - ``txdma_deferred_disable``.
+   * - L5
+     - A ring of SIZE 4 can never hold the four entries of a 192-byte inline frame, so the frame is deferred for ever without a record.
+     - Minor
+     - Not fixed. The specification and the known issues state the smallest SIZE for an inline frame.
+     - None.
+   * - L6
+     - The rule did not say whether an entry whose read failed counts as returned, so a model could predict one BUS_ERROR record or four.
+     - Minor
+     - Such an entry counts as returned, and the inline frame completes with status BUS_ERROR and takes all its entries.
+     - ``txdma_deferred_errors``.
+   * - L7
+     - A descriptor block fails and its last entry is an inline descriptor whose data entries lie in the next block, which reads without error. Those data entries are parsed as descriptors.
+     - Minor
+     - Not fixed, because it predates this change. Listed in the known issues.
+     - None.
+   * - L8
+     - "Ring selection" still chose among rings that have a prefetched descriptor, which a deferred ring has.
+     - Minor
+     - The rule now names rings whose next frame has all its entries returned.
+     - The text.
+   * - L9
+     - The cycle in which a returned block counts for a waiting frame is not stated, and it decides whether a ring may fetch a part block.
+     - Minor
+     - Not stated. A verifier can rely on the rules of whole and part blocks but not on the cycle of the switch.
+     - None.
