@@ -389,7 +389,7 @@ Class c has its descriptor ring registers at 0x0200 + 32c. A ring is a circular 
      - RW
      - [0] ENABLE, [1] LAUNCH (launch-time release for this class), [2] QBV (the gate list controls this class), [3] CBS (credit-based shaper).
 
-The DMA fetches descriptors of a ring only while its ENABLE and CTRL.TX_ENABLE are 1. Descriptors that it has already fetched are still parsed and their frames admitted after ENABLE has been cleared, so HEAD can move on until it reaches the last fetched entry.
+The DMA fetches descriptors of a ring only while its ENABLE and CTRL.TX_ENABLE are 1. Descriptors that it has already fetched are still parsed and their frames admitted after ENABLE has been cleared, so HEAD can move on until it reaches the last fetched entry or an inline frame whose entries were not all fetched (see "Transmit reads and line rate").
 
 ADDR_L, ADDR_H and SIZE can be written only while ENABLE is 0 and HEAD equals TAIL. Otherwise the write is refused with SLVERR. A SIZE outside 2 to 65535 or at or below TAIL, and a TAIL at or above SIZE, are refused in the same way. The value judged is the register value that the write would leave, after its byte strobes. A TX soft reset sets HEAD and TAIL to 0.
 
@@ -439,14 +439,14 @@ A write response error on a burst of records sets IRQ_TX_CAUSE[1]. Its records a
 Transmit buffering
 ~~~~~~~~~~~~~~~~~~
 
-Frames wait for release in the page store. Each class has 16 records. A record is held by every frame of the class that the DMA has admitted and the scheduler has not yet released or rejected, error records included. Classes are released in strict priority, class 7 highest.
+Frames wait for release in the page store. Each class has 32 records. A record is held by every frame of the class that the DMA has admitted and the scheduler has not yet released or rejected, error records included. Classes are released in strict priority, class 7 highest.
 
-The DMA admits a frame into its class before it issues any read of the frame's buffers. Admission takes one record and the pages of the frame. A class can take the frame when it holds fewer than 16 records and the page rule of "Page store" lets it take the pages. A class that cannot take the next frame of its ring is full. Admission is the only point at which the DMA waits for a class, so every byte the DMA reads has a place in the page store, and ``m_axi_rready`` stays high.
+The DMA admits a frame into its class before it issues any read of the frame's buffers. Admission takes one record and the pages of the frame. A class can take the frame when it holds fewer than 32 records and the page rule of "Page store" lets it take the pages. A class that cannot take the next frame of its ring is full. Admission is the only point at which the DMA waits for a class, so every byte the DMA reads has a place in the page store, and ``m_axi_rready`` stays high.
 
 Ring selection
 ^^^^^^^^^^^^^^
 
-The DMA parses one descriptor at a time from the descriptors it has prefetched. It chooses the ring in strict priority, class 7 highest, among the rings that have a prefetched descriptor and whose class has a free record. A ring whose last admission was refused is skipped until its class has room for the pages of that frame. The length is known only once the descriptor has been read, so the DMA reads the descriptor first and then asks for admission. When the class is full, the descriptor stays at the head of its ring, HEAD does not move, and the DMA goes on with the other rings. A ring whose frame was refused fetches no further descriptor blocks until that frame is admitted. The DMA does not ask for admission for a ring whose class lacks only a free record, and such a ring keeps fetching.
+The DMA parses one descriptor at a time from the descriptors it has prefetched. It chooses the ring in strict priority, class 7 highest, among the rings that have a prefetched descriptor whose entries have all returned (see "Transmit reads and line rate") and whose class has a free record. A ring whose last admission was refused is skipped until its class has room for the pages of that frame. The length is known only once the descriptor has been read, so the DMA reads the descriptor first and then asks for admission. When the class is full, the descriptor stays at the head of its ring, HEAD does not move, and the DMA goes on with the other rings. A ring whose frame was refused fetches no further descriptor blocks until that frame is admitted. The DMA does not ask for admission for a ring whose class lacks only a free record, and such a ring keeps fetching until it holds 8 blocks (see "Transmit reads and line rate").
 
 A full class therefore never holds up another ring. With one class full and its frames held by the scheduler, the other rings keep the rate that "Transmit reads and line rate" gives for their stream. Within a ring, frames are admitted, queued and completed in ring order. Between rings the order of admission is free, and it can differ from the order in which software moved the TAIL registers.
 
@@ -1091,9 +1091,13 @@ A descriptor with INLINE set and NUM_BUFFERS 0 always occupies 1 + ceil(min(FRAM
 Transmit reads and line rate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The transmit DMA reads descriptors and gather buffers with IDs 0x00 to 0x0F, at most 16 reads at a time, and frees an ID with the last beat of its read. Descriptors are prefetched in blocks of up to four ring entries, one read of up to 256 bytes. A block never crosses a 4 KB boundary or the end of the ring. A ring that still holds more than one unconsumed block is fetched only in whole blocks of four entries, so a ring that software keeps full costs a quarter of a read per entry. Each gather buffer is read in bursts of 16 beats counted from the beat that holds its first byte, and a burst is cut short only at the end of the buffer or at a 4 KB boundary. A buffer of B bytes that starts at byte offset o within a 16-byte beat and crosses no 4 KB boundary therefore takes ceil(ceil((o mod 16 + B) / 16) / 16) reads. A ring counts as gathered while its last admitted frame needs data reads, and from reset or soft reset until it admits its first frame. Descriptor reads issued for gathered rings hold at most 8 IDs in all. A gathered ring whose blocks are all still in flight asks for no further block until one of them returns, unless a data read was offered in the previous cycle, whether or not it was issued in that cycle. The exception is needed because the parser turns returned entries into frames ahead of their data reads, so a ring that software keeps full can have no returned block left while its frames still wait for IDs, and holding it until its next block returns would leave it dry for a round trip. Data reads take a free ID before a prefetch for a ring that holds two or more blocks (counting blocks in flight). While a data read is offered and cannot be issued, such a prefetch is issued only when more than four IDs were free at the start of the previous cycle. A grant or a return in that cycle is not counted, so such a prefetch can leave four IDs free. A prefetch for a ring that holds at most one block alternates with data reads when both wait, so that data reads, however busy, never hold back a ring close to running dry for more than every other free ID.
+The transmit DMA reads descriptors and gather buffers with IDs 0x00 to 0x0F, at most 16 reads at a time, and frees an ID with the last beat of its read. Descriptors are prefetched in blocks of up to four ring entries, one read of up to 256 bytes. A block never crosses a 4 KB boundary or the end of the ring. A ring that still holds more than one unconsumed block is fetched only in whole blocks of four entries (see below for a ring whose next frame waits for entries), so a ring that software keeps full costs a quarter of a read per entry. Each gather buffer is read in bursts of 16 beats counted from the beat that holds its first byte, and a burst is cut short only at the end of the buffer or at a 4 KB boundary. A buffer of B bytes that starts at byte offset o within a 16-byte beat and crosses no 4 KB boundary therefore takes ceil(ceil((o mod 16 + B) / 16) / 16) reads. A ring counts as gathered while its last admitted frame needs data reads, and from reset or soft reset until it admits its first frame. Descriptor reads issued for gathered rings hold at most 8 IDs in all. A gathered ring whose blocks are all still in flight asks for no further block until one of them returns, unless a data read was offered in the previous cycle, whether or not it was issued in that cycle. The exception is needed because the parser turns returned entries into frames ahead of their data reads, so a ring that software keeps full can have no returned block left while its frames still wait for IDs, and holding it until its next block returns would leave it dry for a round trip. Data reads take a free ID before a prefetch for a ring that holds four or more blocks (counting blocks in flight). While a data read is offered and cannot be issued, such a prefetch is issued only when more than four IDs were free at the start of the previous cycle. A grant or a return in that cycle is not counted, so such a prefetch can leave four IDs free. A prefetch for a ring that holds at most three blocks alternates with data reads when both wait, so that data reads, however busy, never hold back a ring close to running dry for more than every other free ID. Three blocks are needed because a ring of 64-byte inline frames empties three blocks in about 0.2 us, far less than a round trip.
 
-The prefetch store holds 32 blocks. A ring that holds a block gets a further one only while more blocks are free than there are rings that hold none, disabled rings included. Among the rings that may fetch, a ring that holds no block is served first, then a ring that holds exactly one block, and then the other rings, in each group the highest class first. Blocks in flight count as held. The middle group is needed because the read port holds back a prefetch for a ring with two or more blocks while a data read waits. Served by class alone, such a prefetch of a higher ring would stand in front of a ring whose last block is being parsed, and that ring would run dry while a lower ring whose class lacks only a free record keeps taking blocks.
+Reads are issued no faster than the R channel can return their beats, one beat a cycle. The DMA keeps a credit of beats that starts at 64 after reset and soft reset, grows by one every cycle up to 64, and is charged with the beats of every read (ARLEN + 1) in the cycle in which the read is chosen. A read is chosen only while the credit is zero or more. Reads issued faster would wait in the memory for the R channel while they hold their IDs, which costs IDs without bringing their data sooner.
+
+The prefetch store holds 32 blocks, and a ring holds at most 32 of them. A ring that holds a block gets a further one only while more blocks are free than there are rings that hold none, disabled rings included. A ring whose class has no free record gets a further block only while it holds fewer than 8, so that a class whose frames wait for the scheduler leaves the store to the rings that can send. Among the rings that may fetch, a ring that holds no block is served first, then a ring that holds exactly one block, and then the other rings, in each group the highest class first. Blocks in flight count as held. The middle group is needed because the read port holds back a prefetch for a ring with four or more blocks while a data read waits. Served by class alone, such a prefetch of a higher ring would stand in front of a ring whose last block is being parsed, and that ring would run dry while a lower ring whose class lacks only a free record keeps taking blocks.
+
+The parser offers a frame for admission only when every entry of the frame has returned, which is its descriptor and, for an inline frame, the ceil(min(FRAME_LEN, 192) / 64) entries that follow it. Otherwise the frame is not offered, HEAD does not move, and the parser passes over the ring until those entries have returned. The parser therefore never waits in the middle of a frame, and a block in flight on one ring never holds up the others. While none of its blocks is in flight, its class has a free record and no frame of it was refused, a ring whose next frame waits in this way counts as a ring that holds no block in every rule of this section, also in the count of rings that hold none. It is therefore served in the first group and fetched in part blocks. A ring is still fetched only while its ENABLE is 1, so a frame whose descriptor was fetched before ENABLE was cleared, and some of whose entries were not, waits with HEAD on its descriptor until ENABLE is set again or a TX soft reset. An entry whose read returned an error counts as returned, and an inline frame with such an entry completes with status BUS_ERROR and takes all its entries. A ring of SIZE below 2 + ceil(min(FRAME_LEN, 192) / 64) can never hold all the entries of an inline frame, so such a frame waits until a TX soft reset.
 
 A gathered frame is written to the page store only when every one of its reads has returned. An inline frame or an error record needs no read and may reach the page store ahead of a gathered frame of another class that waits for its data. Frames of one class always reach the page store in ring order.
 
@@ -1157,14 +1161,14 @@ The table gives the arithmetic of the streams that the tests measure. It counts 
      - 200 ns to 1 us
      - 0.67 us
      - 12.6
-     - see below
+     - yes
    * - 85 % 64-byte inline frames, 15 % random gathered frames as above with one read per descriptor
      - 1.46
      - 257
      - 200 ns to 1 us
      - 0.67 us
      - 11.9
-     - no, see below
+     - yes
    * - Periods of 15 inline frames of FRAME_LEN 64 and one of FRAME_LEN 1,996 in three buffers aligned to 256 bytes (9 data reads)
      - 1.05
      - 233
@@ -1178,7 +1182,7 @@ The table gives the arithmetic of the streams that the tests measure. It counts 
      - 1 us
      - 1.07 us
      - 15.0
-     - no, see below
+     - yes
    * - Random FRAME_LEN 64 to 1,996 in one buffer aligned to 256 bytes
      - 4.77
      - 1,077
@@ -1201,50 +1205,48 @@ The table gives the arithmetic of the streams that the tests measure. It counts 
      - 24.7
      - no, 16.2 Gb/s at most
 
-The figures are computed from the layout of each stream, not measured, except the line rate of the mixed and periodic rows. These four streams are measured with rings 0 and 1 kept full (24 to 40 frames between HEAD and TAIL, TAIL moved once per 16 frames) by ``make test TEST=tx_mix_70 SEED=n``, and by ``tx_mix_85``, ``tx_mix_periodic`` and ``tx_mix_periodic_1us`` in the same way, at seeds 180 to 189:
+The figures are computed from the layout of each stream, not measured, except the line rate of the mixed and periodic rows. These streams are measured with rings 0 and 1 kept full (24 to 40 frames between HEAD and TAIL, TAIL moved once per 16 frames), one SC without an SCI (GCM-AES-128, confidentiality on, offset 0) and gathered frames cut into the fewest buffers of at most 700 bytes of equal length, none across a 4 KB boundary. ``make test TEST=tx_mix_85 SEED=n`` runs 768 frames of the 85 % stream, and ``tx_mix_70``, ``tx_mix_periodic`` and ``tx_mix_periodic_1us`` run the other rows in the same way. ``tx_mix_85_long`` and ``tx_mix_periodic_long`` run 2,048 frames of the 85 % and periodic streams at 200 ns to 1 us. Each test fails on any start position lost from 3,200 cycles after the first TAIL write. The current design loses none at seeds 180 to 189 (180 to 185 for the long tests):
 
-.. list-table:: Start positions lost after the start-up interval, seeds 180 to 189
+.. list-table:: Rate over the window from 3,200 cycles after the first TAIL write
    :header-rows: 1
-   :widths: 28 14 14 16 12 16
+   :widths: 40 20 20 20
 
-   * - Stream
-     - Seeds with a loss
-     - Positions lost in a seed
-     - Bytes lost in a seed
-     - Largest loss
+   * - Test
+     - Seeds
+     - Positions lost
      - Rate over the window
-   * - 70 % 64-byte inline frames
-     - 0
-     - 0
-     - 0
+   * - ``tx_mix_70``
+     - 180 to 189
      - 0
      - 24.97 to 24.98 Gb/s
-   * - 85 % 64-byte inline frames
-     - 9
-     - 1 to 5
-     - 196 to 2,456
-     - 1,456
-     - 24.46 to 24.99 Gb/s
-   * - Periods of 15 inline frames and one of 1,996 bytes, 200 ns to 1 us
+   * - ``tx_mix_85``
+     - 180 to 189
      - 0
-     - 0
-     - 0
+     - 24.98 to 24.99 Gb/s
+   * - ``tx_mix_periodic``
+     - 180 to 189
      - 0
      - 25.00 Gb/s
-   * - The same at 1 us
-     - 10
-     - 4 to 13
-     - 5,780 to 10,688
-     - 5,688
-     - 23.24 to 24.01 Gb/s
+   * - ``tx_mix_periodic_1us``
+     - 180 to 189
+     - 0
+     - 25.00 Gb/s
+   * - ``tx_mix_85_long``
+     - 180 to 185
+     - 0
+     - 24.98 Gb/s
+   * - ``tx_mix_periodic_long``
+     - 180 to 185
+     - 0
+     - 25.00 Gb/s
 
-The 85 % stream and the periodic stream at 1 us have an N of at most 16 and still lose start positions, so the rule above does not hold for them. The losses fall 1,477 to 20,804 cycles after the first TAIL write, each before a gathered frame. The 70 % stream lost no position at these seeds, but its gathered frames meet the same limit, so the rule is not promised for it either. A class queue holds 16 records, so such a frame is admitted with at most 15 short frames (0.54 us of wire time) ahead of it in its class, while its reads and its drain into the page store take up to 1.39 us at 1 us. The frames of the other class cover the rest only while that class is not waiting for a gathered frame of its own. The rate over the window counts each frame's wire bytes without the rounding of its start to lane 0 or 4, so a stream at line rate shows slightly less than 25 Gb/s.
+The rate over the window counts each frame's wire bytes without the rounding of its start to lane 0 or 4, so a stream at line rate shows slightly less than 25 Gb/s.
 
 A 64-byte frame in a gather buffer needs 1.25 reads for 112 wire bytes (N = 23.4 at 200 ns to 1 us), so send short frames inline.
 
-A stream that starts after an idle period first has to fill the read path and the page store. Its start-up interval runs from the TAIL write that makes a ring non-empty to the first frame after which line rate holds. On a stream whose N is at most 16, every frame whose /S/ lies at or after the end of the interval starts at the first start position that the previous frame leaves free. The interval is set by the round trips at the longest latency of 1 us (T_hold = 1.07 us):
+A stream that starts after an idle period first has to fill the read path and the page store. Its start-up interval runs from the TAIL write that makes a ring non-empty to the first frame after which line rate holds. The round trips at the longest latency of 1 us (T_hold = 1.07 us) give a lower bound on the interval:
 
-.. list-table:: Start-up interval of a transmit stream at 1 us
+.. list-table:: Lower bound on the start-up interval at 1 us
    :header-rows: 1
    :widths: 70 15 15
 
@@ -1266,18 +1268,18 @@ A stream that starts after an idle period first has to fill the read path and th
    * - Release to /S/
      - 0.08 us
      - 32
-   * - Start-up interval
+   * - Lower bound
      - 3.61 us
      - 1,411
 
-The frames of the first data round trip leave while the reads of the second are in flight, and only after the second round trip does the page store hold the frames of a whole round trip of reads, which cover a stretch of the stream above its mean. The interval is 3.4 round trips at 1 us, and it is shorter at a shorter latency.
+The frames of the first data round trip leave while the reads of the second are in flight, and only after the second round trip does the page store hold the frames of a whole round trip of reads, which cover a stretch of the stream above its mean. The bound is 3.4 round trips at 1 us, and it is shorter at a shorter latency.
 
-The interval of 1,411 cycles holds for a stream of gathered frames at the latency of 200 ns to 1 us whose rings count as gathered when it starts. For every other stream of the table, allow 3,200 cycles (8.2 us) from the TAIL write. A stream of inline frames needs a step that the table lacks. Its rings count as gathered until they admit a frame, so its first descriptor reads hold at most 8 IDs, and its reads in flight reach the N of the table only over several round trips. A stream that starts on rings whose last frames were inline can find the read IDs taken by descriptor prefetches, and the gathered streams at a fixed latency of 1 us (N of 13.7 to 14.8) also lose start positions after 1,411 cycles. The 3,200 cycles cover the longest such loss that was measured, 3,169 cycles, and are not computed like the table.
+For every stream of the read table, allow a start-up interval of 3,200 cycles (8.2 us) from the TAIL write. On a stream whose N is at most 16, every frame whose /S/ lies at or after the end of that interval starts at the first start position that the previous frame leaves free. The 1,411 cycles above are a computed lower bound, not a promise. A stream of inline frames needs a step that the bound lacks. Its rings count as gathered until they admit a frame, so its first descriptor reads hold at most 8 IDs, and its reads in flight reach the N of the table only over several round trips. A stream that starts on rings whose last frames were inline can find the read IDs taken by descriptor prefetches. Streams of gathered frames also lose start positions after 1,411 cycles, both at a fixed latency of 1 us (N of 13.7 to 14.8) and at 200 ns to 1 us. The 3,200 cycles cover the longest loss measured, 3,169 cycles, and are not computed like the bound.
 
 Page store
 ~~~~~~~~~~
 
-The transmit page store holds 32 KB as 128 pages of 256 bytes. Every class owns 8 pages (2 KB), which hold one frame of the longest FRAME_LEN, and the other 64 pages form a pool that the classes share. Pages hold frame bytes only. The record of each frame is kept in its class queue, which has 16 records per class.
+The transmit page store holds 32 KB as 128 pages of 256 bytes. Every class owns 8 pages (2 KB), which hold one frame of the longest FRAME_LEN, and the other 64 pages form a pool that the classes share. Pages hold frame bytes only. The record of each frame is kept in its class queue, which has 32 records per class.
 
 The transmit DMA admits a frame into its class before it issues the frame's reads. Admission takes one record and P pages, where P is ceil(FRAME_LEN / 256) for a well-formed descriptor and 0 for a malformed one, whose error record holds no bytes. The store has one admission port (``rsv_valid``, ``rsv_class``, ``rsv_pages`` and ``rsv_ready`` of ``ul_page_if``), so two classes never ask in the same cycle, and it answers in the cycle of the request. A refused request is withdrawn.
 

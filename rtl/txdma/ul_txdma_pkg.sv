@@ -18,8 +18,8 @@ package ul_txdma_pkg;
   localparam int unsigned PF_ENTRY_COUNT_W = 3;
   localparam int unsigned PF_DEPTH = PF_BLOCKS * PF_BLOCK_ENTRIES * BEATS_PER_ENTRY;
   localparam int unsigned PF_ADDR_W = $clog2(PF_DEPTH);
-  localparam int unsigned RING_QUEUE_DEPTH = 16;
-  localparam int unsigned RING_QUEUE_W = 4;
+  localparam int unsigned RING_QUEUE_DEPTH = 32;
+  localparam int unsigned RING_QUEUE_W = 5;
 
   // Read staging, 8 KB circular
   localparam int unsigned STAGE_DEPTH = 512;
@@ -32,6 +32,10 @@ package ul_txdma_pkg;
 
   // Read IDs, prefetch and data share 0..15
   localparam int unsigned READ_ID_W = 4;
+
+  // Read issue paced to one R beat a cycle, with a burst allowance of four full reads
+  localparam int unsigned PACE_BURST = 64;
+  localparam int unsigned PACE_W = 8;
 
   // Completion write IDs 16..31, bursts of up to eight records
   localparam int unsigned WRITE_ID_W = 4;
@@ -49,7 +53,7 @@ package ul_txdma_pkg;
   localparam int unsigned INLINE_FIFO_DEPTH = 256;
   localparam int unsigned CMD_FIFO_DEPTH = 8;
   localparam int unsigned INFO_FIFO_DEPTH = 32;
-  localparam int unsigned FREE_FIFO_DEPTH = 32;
+  localparam int unsigned FREE_FIFO_DEPTH = 64;
   localparam int unsigned MERGE_INFO_DEPTH = 8;
   // Frames of one class counted per stream, wide enough for every frame in flight
   localparam int unsigned ORDER_MARK_W = 7;

@@ -31,15 +31,22 @@ module ul_txdma_ring
     input logic [PF_ENTRY_W-1:0] fail_slot,
 
     // Next unconsumed entry of each ring
-    output logic [NUM_CLASSES-1:0] entry_ready,
-    output logic [ PF_BLOCK_W-1:0] entry_block[NUM_CLASSES],
-    output logic [ PF_ENTRY_W-1:0] entry_slot [NUM_CLASSES],
-    output logic [NUM_CLASSES-1:0] entry_error,
-    input  logic                   pop_valid,
-    input  logic [    CLASS_W-1:0] pop_ring,
+    output logic [     NUM_CLASSES-1:0] entry_ready,
+    output logic [      PF_BLOCK_W-1:0] entry_block[NUM_CLASSES],
+    output logic [      PF_ENTRY_W-1:0] entry_slot [NUM_CLASSES],
+    output logic [     NUM_CLASSES-1:0] entry_error,
+    output logic [PF_ENTRY_COUNT_W-1:0] entry_run  [NUM_CLASSES],
+    input  logic                        pop_valid,
+    input  logic [         CLASS_W-1:0] pop_ring,
 
     // Rings passed over by admission fetch no further blocks
     input logic [NUM_CLASSES-1:0] ring_hold,
+
+    // Classes with a free record
+    input logic [NUM_CLASSES-1:0] class_room,
+
+    // Rings whose next frame needs entries that no returned block holds
+    input logic [NUM_CLASSES-1:0] ring_short,
 
     // Admitted frames, to tell rings whose frames need data reads
     input logic               admit_valid,
@@ -56,6 +63,8 @@ module ul_txdma_ring
   localparam int unsigned PAGE_ENTRIES_W = 6;
   localparam int unsigned GATHER_IDS_MAX = 8;
   localparam int unsigned GATHER_IDS_W = 5;
+  localparam int unsigned FEW_BLOCKS = 3;
+  localparam int unsigned FULL_CLASS_BLOCKS = 8;
 
   // Ring state
   logic [      RING_IDX_W-1:0] fetch_index      [NUM_CLASSES];
@@ -86,9 +95,17 @@ module ul_txdma_ring
   logic [PF_ENTRY_COUNT_W-1:0] cand_entries     [NUM_CLASSES];
   logic [     NUM_CLASSES-1:0] just_issued;
 
+  // Look-ahead of the returned entries
+  logic [      PF_BLOCK_W-1:0] look_block       [NUM_CLASSES] [PF_BLOCK_ENTRIES];
+  logic [PF_BLOCK_ENTRIES-1:0] look_held        [NUM_CLASSES];
+  logic [      PF_ENTRY_W-1:0] look_slot        [NUM_CLASSES];
+
   // Selection
   logic [     NUM_CLASSES-1:0] ring_empty;
+  logic [     NUM_CLASSES-1:0] ring_starved;
+  logic [     NUM_CLASSES-1:0] ring_needy;
   logic [     NUM_CLASSES-1:0] ring_low;
+  logic [     NUM_CLASSES-1:0] ring_few;
   logic [     NUM_CLASSES-1:0] ring_waiting;
   logic [     NUM_CLASSES-1:0] eligible;
   logic [     NUM_CLASSES-1:0] eligible_starved;
@@ -176,9 +193,11 @@ module ul_txdma_ring
     empty_rings = '0;
     for (int r = 0; r < NUM_CLASSES; r++) begin
       ring_empty[r] = (queue_count[r] == '0);
-      ring_low[r] = (queue_count[r] <= QUEUE_COUNT_W'(1));
+      ring_starved[r] = ring_empty[r] || ring_needy[r];
+      ring_low[r] = (queue_count[r] <= QUEUE_COUNT_W'(1)) || ring_needy[r];
+      ring_few[r] = ring_low[r] || (queue_count[r] <= QUEUE_COUNT_W'(FEW_BLOCKS));
       ring_waiting[r] = !ring_empty[r] && (filled_count[r] == '0) && !data_waiting_q;
-      empty_rings = empty_rings + BLOCK_COUNT_W'(ring_empty[r]);
+      empty_rings = empty_rings + BLOCK_COUNT_W'(ring_starved[r]);
     end
     shared_ok = (free_count > empty_rings);
   end
@@ -187,6 +206,8 @@ module ul_txdma_ring
   // ahead because the read port holds back prefetches of fuller rings while data reads wait.
   assign gather_room = (gather_ids < GATHER_IDS_W'(GATHER_IDS_MAX));
 
+  // A ring whose class has no free record stops at a few blocks, because its frames wait for
+  // the scheduler and more blocks would only take the store from rings that can send.
   always_comb begin
     select_found = 1'b0;
     select_ring  = '0;
@@ -194,8 +215,9 @@ module ul_txdma_ring
       eligible[r] = fetch_enable && cand_work[r] && !just_issued[r] && !ring_hold[r]
                   && (!ring_gather[r] || (gather_room && !ring_waiting[r]))
                   && (queue_count[r] != QUEUE_COUNT_W'(RING_QUEUE_DEPTH))
-                  && (ring_empty[r] || shared_ok);
-      eligible_starved[r] = eligible[r] && ring_empty[r];
+                  && (ring_starved[r] || shared_ok)
+                  && (class_room[r] || (queue_count[r] < QUEUE_COUNT_W'(FULL_CLASS_BLOCKS)));
+      eligible_starved[r] = eligible[r] && ring_starved[r];
       eligible_low[r] = eligible[r] && ring_low[r];
     end
     for (int r = 0; r < NUM_CLASSES; r++) begin
@@ -232,7 +254,9 @@ module ul_txdma_ring
   assign pf_addr    = cand_addr[select_ring];
   assign pf_entries = cand_entries[select_ring];
   assign pf_block   = alloc_block;
-  assign pf_urgent  = ring_low[select_ring];
+  // Let a ring with a few blocks alternate with data reads rather than wait until it holds one,
+  // because data reads can keep every ID for a round trip while its parser empties the rest
+  assign pf_urgent  = ring_few[select_ring];
   assign issue      = pf_valid && pf_accept;
 
   // Entry view for the parser
@@ -243,6 +267,56 @@ module ul_txdma_ring
       entry_ready[r] = !ring_empty[r] && block_filled[entry_block[r]];
       entry_error[r] = entry_failed[entry_block[r]][head_slot[r]];
       ring_head[r]   = head_index[r];
+    end
+  end
+
+  // Count the returned entries from each head, up to one frame of four, in two stages. The
+  // first registers the next four blocks of each ring and the second counts their entries. The
+  // count is two cycles old, and the parser reads it only for a ring that has not moved its
+  // head for longer than that.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      for (int r = 0; r < NUM_CLASSES; r++) begin
+        look_held[r] <= '0;
+        look_slot[r] <= '0;
+        for (int k = 0; k < PF_BLOCK_ENTRIES; k++) begin
+          look_block[r][k] <= '0;
+        end
+      end
+    end else begin
+      for (int r = 0; r < NUM_CLASSES; r++) begin
+        look_slot[r] <= head_slot[r];
+        for (int k = 0; k < PF_BLOCK_ENTRIES; k++) begin
+          look_held[r][k]  <= (QUEUE_COUNT_W'(k) < queue_count[r]);
+          look_block[r][k] <= queue[r][queue_rd[r]+RING_QUEUE_W'(k)];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      for (int r = 0; r < NUM_CLASSES; r++) begin
+        entry_run[r] <= '0;
+      end
+    end else begin
+      for (int r = 0; r < NUM_CLASSES; r++) begin
+        logic [PF_ENTRY_COUNT_W+1:0] run;
+        logic                        gap;
+        run = '0;
+        gap = 1'b0;
+        for (int k = 0; k < PF_BLOCK_ENTRIES; k++) begin
+          if (!look_held[r][k] || !block_filled[look_block[r][k]]) begin
+            gap = 1'b1;
+          end
+          if (!gap) begin
+            run = run + (PF_ENTRY_COUNT_W + 2)'(block_entries[look_block[r][k]])
+                - ((k == 0) ? (PF_ENTRY_COUNT_W + 2)'(look_slot[r]) : '0);
+          end
+        end
+        entry_run[r] <= (run > (PF_ENTRY_COUNT_W + 2)'(PF_BLOCK_ENTRIES))
+                      ? PF_ENTRY_COUNT_W'(PF_BLOCK_ENTRIES) : PF_ENTRY_COUNT_W'(run);
+      end
     end
   end
 
@@ -343,6 +417,19 @@ module ul_txdma_ring
         end else if (remove && !add) begin
           filled_count[r] <= filled_count[r] - 1'b1;
         end
+      end
+    end
+  end
+
+  // Mark a ring whose next frame waits for entries while none of its blocks is in flight and
+  // its class could take the frame. The issue of its own block clears the mark at once.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      ring_needy <= '0;
+    end else begin
+      for (int r = 0; r < NUM_CLASSES; r++) begin
+        ring_needy[r] <= ring_short[r] && (filled_count[r] == queue_count[r]) && class_room[r]
+                       && !ring_hold[r] && !(issue && (select_ring == CLASS_W'(r)));
       end
     end
   end

@@ -86,6 +86,11 @@ module ul_txdma_chk
     input logic [RING_QUEUE_W:0] queue_count [NUM_CLASSES],
     input logic [RING_QUEUE_W:0] filled_count[NUM_CLASSES],
 
+    // Parser state, inline beats left and the next entry of its ring
+    input logic [1:0] parse_state,
+    input logic [3:0] parse_beats,
+    input logic       parse_ready,
+
     // Completion writer status for the ring registers
     input logic cpl_take,
     input logic cpl_unwritten,
@@ -296,6 +301,29 @@ module ul_txdma_chk
       prefetch_ids
   )));
 
+  // Reads are paced to one R beat a cycle after a burst allowance. The bucket here is charged
+  // at the AR handshake, so it can trail the issue logic by one read waiting at AR.
+  localparam int unsigned PACE_CHECK_W = PACE_W + 1;
+  localparam logic signed [PACE_CHECK_W-1:0] PACE_TOP = PACE_BURST;
+  localparam logic signed [PACE_CHECK_W-1:0] PACE_FLOOR = -2 * $signed(AXI_MAX_BEATS);
+  logic signed [PACE_CHECK_W-1:0] pace_level;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cleared) begin
+      pace_level <= PACE_TOP;
+    end else begin
+      logic signed [PACE_CHECK_W-1:0] earned;
+      logic signed [PACE_CHECK_W-1:0] spent;
+      earned = (pace_level >= PACE_TOP) ? PACE_TOP : pace_level + 2'sd1;
+      spent  = (ar_valid && ar_ready) ? $signed({1'b0, ar_len}) + 2'sd1 : '0;
+      pace_level <= earned - spent;
+    end
+  end
+
+  read_pace :
+  assert property (@(posedge clk) disable iff (!rst_n || cleared) pace_level >= PACE_FLOOR)
+  else $error("txdma: reads issued %0d beats ahead of the R channel", -pace_level);
+
   // A ring never holds more returned blocks than queued ones
   for (genvar r = 0; r < NUM_CLASSES; r++) begin : g_ring
     filled_bound :
@@ -309,6 +337,16 @@ module ul_txdma_chk
           queue_count[r]
       );
   end
+
+  // A frame is offered only with all its entries returned, so the parser never waits inside it
+  localparam logic [1:0] PARSE_DECIDE = 2'd2;
+  localparam logic [1:0] PARSE_DATA = 2'd3;
+
+  parse_entries_in :
+  assert property (@(posedge clk) disable iff (!rst_n || cleared)
+    ((parse_state == PARSE_DATA) || ((parse_state == PARSE_DECIDE) && (parse_beats != '0)))
+      |-> parse_ready)
+  else $error("txdma: parser inside a frame whose next entry has not returned");
 
   // A gathered frame starts only with all its reads returned, so it never waits for data
   gather_data_in :
