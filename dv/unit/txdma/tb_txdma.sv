@@ -1689,7 +1689,7 @@ module tb_txdma;
 
   // Check that a disabled ring is not prefetched
   always @(posedge clk) begin
-    if (rst_n && enable_toggle && ar_new) begin
+    if (rst_n && (enable_toggle || directed) && ar_new) begin
       for (int r = 0; r < NUM_CLASSES; r++) begin
         if ((axi.ar_addr >= ring_base(
                 r
@@ -1836,61 +1836,23 @@ module tb_txdma;
   // Cycles to watch a disabled ring, more than two round trips
   localparam int unsigned DEFERRED_QUIET = 2000;
 
-  int                     deferred_ring;
-  int unsigned            deferred_limit;
-  int unsigned            deferred_reads;
-  logic            [15:0] deferred_ids;
-  longint unsigned        deferred_ar_cycle[$];
+  int              deferred_ring;
+  longint unsigned deferred_ar_cycle[$];
 
-  // Note every read of the watched ring. While it is disabled, fail a read at or past the limit
-  // (every read, with a limit of 0) and a read issued while another of its reads is in flight. A read whose last beat comes in
-  // the same cycle counts as returned.
+  // Note every read of the watched ring. The check of disabled rings above fails any of them
+  // while the ring is disabled.
   always @(posedge clk) begin
     if (!rst_n) begin
-      deferred_ring  = -1;
-      deferred_reads = 0;
-      deferred_ids   = '0;
+      deferred_ring = -1;
       deferred_ar_cycle.delete();
-    end else if (directed) begin
-      if (axi.r_valid && axi.r_ready && axi.r_last) deferred_ids[axi.r_id] = 1'b0;
-    end
-    if (rst_n && directed && (deferred_ring >= 0) && axi.ar_valid && axi.ar_ready) begin
+    end else if (directed && (deferred_ring >= 0) && axi.ar_valid && axi.ar_ready) begin
       automatic longint unsigned base = ring_base(deferred_ring);
       if ((axi.ar_addr >= base) && (axi.ar_addr < base + 64 * ring_size_cfg)) begin
         automatic int unsigned first = (axi.ar_addr - base) / TX_DESC_BYTES;
         automatic int unsigned last = first + ((axi.ar_len + 1) * 16 - 1) / TX_DESC_BYTES;
-        automatic
-        bit
-        off = !cfg.txr_enable[deferred_ring]
-            && !rings_on_before[0][deferred_ring] && !rings_on_before[1][deferred_ring]
-            && !rings_on_before[2][deferred_ring];
         deferred_ar_cycle.push_back(cycle);
         $display("[tb_txdma] ring %0d read of entries %0d to %0d at cycle %0d, ENABLE %0d",
-                 deferred_ring, first, last, cycle, !off);
-        if (off && (deferred_ids != '0)) begin
-          fail($sformatf(
-               "ring %0d read entries %0d to %0d while disabled with %0d of its reads in flight",
-               deferred_ring,
-               first,
-               last,
-               $countones(
-                   deferred_ids
-               )
-               ));
-        end
-        deferred_ids[axi.ar_id] = 1'b1;
-        if (off) begin
-          deferred_reads++;
-          if (last >= deferred_limit) begin
-            fail($sformatf(
-                 "ring %0d read entries %0d to %0d while disabled, none at or past %0d expected",
-                 deferred_ring,
-                 first,
-                 last,
-                 deferred_limit
-                 ));
-          end
-        end
+                 deferred_ring, first, last, cycle, cfg.txr_enable[deferred_ring]);
       end
     end
   end
@@ -1921,20 +1883,38 @@ module tb_txdma;
     end
   endtask
 
+  // Clear ENABLE of a ring at the AR of its first descriptor block
+  task automatic disable_at_first_read(input int unsigned ring);
+    longint unsigned cleared_at;
+    while (!(axi.ar_valid && axi.ar_ready && (axi.ar_addr == ring_base(ring)))) @(posedge clk);
+    cfg.txr_enable[ring] <= 1'b0;
+    cleared_at = cycle;
+    @(posedge clk);
+    $display("[tb_txdma] ring %0d ENABLE cleared after the descriptor AR at cycle %0d", ring,
+             cleared_at);
+  endtask
+
+  // Check that a disabled ring has kept HEAD on its first descriptor and sent nothing
+  task automatic check_ring_waits(input int unsigned ring, input int unsigned base_received);
+    repeat (DEFERRED_QUIET) @(posedge clk);
+    if (cfg.txr_head[ring] != RING_IDX_W'(0)) begin
+      fail($sformatf("ring %0d HEAD %0d moved while disabled, 0 expected", ring, cfg.txr_head[ring]
+           ));
+    end
+    if (received != base_received) fail($sformatf("ring %0d sent while disabled", ring));
+  endtask
+
   // One round on a fresh ring: a 192-byte inline frame whose descriptor is alone in the first
   // block, since the ring starts one entry before a 4 KB boundary, and whose three data entries
   // come in a later block. With disable_ring set, ENABLE is cleared in the cycle after the AR of the
   // first block, and the frame must wait, unfetched and with HEAD on its descriptor, until ENABLE
   // is set again. A 64-byte inline frame follows at entries 4 and 5.
   task automatic deferred_round(input int unsigned ring, input bit disable_ring, input bit error);
-    longint unsigned cleared_at;
     longint unsigned enabled_at;
     int unsigned base_received = received;
     $display("[tb_txdma] round on ring %0d: ENABLE cleared %0d, data entries failing %0d", ring,
              disable_ring, error);
-    deferred_ring  = ring;
-    deferred_limit = 0;
-    deferred_ids   = '0;
+    deferred_ring = ring;
     deferred_ar_cycle.delete();
 
     // Post the long frame and, with the ring left enabled, the next one with it
@@ -1946,23 +1926,11 @@ module tb_txdma;
     inline_len   = 64;
     if (!disable_ring) post_frame(ring);
 
+    // Check that the frame waits while the ring is disabled, also with a frame posted behind it
     if (disable_ring) begin
-      // Clear ENABLE at the AR of the descriptor block
-      while (!(axi.ar_valid && axi.ar_ready && (axi.ar_addr == ring_base(ring)))) @(posedge clk);
-      cfg.txr_enable[ring] <= 1'b0;
-      cleared_at = cycle;
-      @(posedge clk);
-      $display("[tb_txdma] ring %0d ENABLE cleared after the descriptor AR at cycle %0d", ring,
-               cleared_at);
-
-      // Check that the frame waits while the ring is disabled, also with a frame posted behind it
+      disable_at_first_read(ring);
       post_frame(ring);
-      repeat (DEFERRED_QUIET) @(posedge clk);
-      if (cfg.txr_head[ring] != RING_IDX_W'(0)) begin
-        fail($sformatf(
-             "ring %0d HEAD %0d moved while disabled, 0 expected", ring, cfg.txr_head[ring]));
-      end
-      if (received != base_received) fail($sformatf("ring %0d sent while disabled", ring));
+      check_ring_waits(ring, base_received);
       if (deferred_ar_cycle.size() != 1) begin
         fail($sformatf(
              "ring %0d: %0d reads while disabled, none expected", ring, deferred_ar_cycle.size() - 1
@@ -1988,12 +1956,9 @@ module tb_txdma;
   // of the first descriptor. Nothing more of the ring may be read while it is disabled, and every
   // frame must go once ENABLE is set again.
   task automatic deferred_chain(input int unsigned ring);
-    longint unsigned cleared_at;
     int unsigned base_received = received;
     $display("[tb_txdma] chain on ring %0d: three inline frames, ENABLE cleared", ring);
-    deferred_ring  = ring;
-    deferred_limit = 0;
-    deferred_ids   = '0;
+    deferred_ring = ring;
     deferred_ar_cycle.delete();
 
     // Post the three frames at once
@@ -2004,21 +1969,9 @@ module tb_txdma;
     inline_len = 64;
     post_frame(ring);
 
-    // Clear ENABLE at the AR of the first descriptor
-    while (!(axi.ar_valid && axi.ar_ready && (axi.ar_addr == ring_base(ring)))) @(posedge clk);
-    cfg.txr_enable[ring] <= 1'b0;
-    cleared_at = cycle;
-    @(posedge clk);
-    $display("[tb_txdma] ring %0d ENABLE cleared after the descriptor AR at cycle %0d", ring,
-             cleared_at);
-
     // Check that the ring waits, then that every frame goes
-    repeat (DEFERRED_QUIET) @(posedge clk);
-    if (cfg.txr_head[ring] != RING_IDX_W'(0)) begin
-      fail($sformatf("ring %0d HEAD %0d moved while disabled, 0 expected", ring, cfg.txr_head[ring]
-           ));
-    end
-    if (received != base_received) fail($sformatf("ring %0d sent while disabled", ring));
+    disable_at_first_read(ring);
+    check_ring_waits(ring, base_received);
     cfg.txr_enable[ring] <= 1'b1;
     wait_head(ring, 10, "every frame taken");
     wait_received(base_received + 3);
@@ -2199,7 +2152,6 @@ module tb_txdma;
                FULL_RING, full_reads, full_held_max, "in the hold");
       if (full_reads == 0) fail($sformatf("ring %0d never fetched with its class full", FULL_RING));
     end
-    if (directed) $display("[tb_txdma] %0d reads of disabled rings", deferred_reads);
     if (hold_mask == '1) begin
       $display("[tb_txdma] buffer reads in the second half of the hold: %0d", held_reads);
       if (held_reads != 0) fail($sformatf("%0d buffer reads with every class full", held_reads));
