@@ -3,9 +3,9 @@
   // Tests of this group, one process each
   `TB_TEST(tx_mix)
 
-  // Rings 0 and 1 are kept full: a ring that holds no more than MIX_RING_LOW frames ahead of
+  // Rings from 0 up are kept full: a ring that holds no more than MIX_RING_LOW frames ahead of
   // its HEAD gets MIX_BATCH more and one TAIL write
-  localparam int MIX_RINGS = 2;
+  localparam int MIX_RINGS_MAX = 2;
   localparam int MIX_RING_LOW = 24;
   localparam int MIX_BATCH = 16;
   localparam int MIX_BATCHES = 24;
@@ -74,15 +74,17 @@
     tb_top.sw.csr_write(REG_TXR_BASE + 16'(TXR_STRIDE * cls) + TXR_TAIL, tb_top.sw.tx_tail[cls]);
   endtask
 
-  // Streams of 64-byte inline frames mixed with gathered frames of up to FRAME_MAX bytes on two
-  // full rings. Every start position after the start-up interval must be taken.
+  // Streams of 64-byte inline frames mixed with gathered frames of up to FRAME_MAX bytes on one
+  // or two full rings. Every start position after the start-up interval must be taken.
   task automatic test_tx_mix();
+    int rings;
     int inline_share;
     int latency;
     int batch_count;
     bit periodic;
-    int posted[MIX_RINGS];
-    int batches[MIX_RINGS];
+    int posted[MIX_RINGS_MAX];
+    int batches[MIX_RINGS_MAX];
+    bit open;
     tb_tx_post by_time[string];
     longint tail_cycle;
     longint stop_cycle;
@@ -99,12 +101,18 @@
     longint cycles;
 
     // Read the stream, latency and run length
+    rings = MIX_RINGS_MAX;
     inline_share = 85;
     latency = 0;
     batch_count = MIX_BATCHES;
     void'($value$plusargs("mix_inline=%d", inline_share));
     void'($value$plusargs("mix_latency=%d", latency));
     void'($value$plusargs("mix_batches=%d", batch_count));
+    void'($value$plusargs("mix_rings=%d", rings));
+    if (rings < 1 || rings > MIX_RINGS_MAX) begin
+      fail($sformatf("mix_rings=%0d, not 1 to %0d", rings, MIX_RINGS_MAX));
+      return;
+    end
     periodic = $test$plusargs("mix_periodic");
     set_memory_random(1);
     tb_top.mem.stall_r = 0;
@@ -120,13 +128,13 @@
     tb_top.sw.gather_even = 1;
     tb_top.sw.gather_within_4k = 1;
     tb_top.sw.gather_align = periodic ? MIX_LONG_ALIGN : 0;
-    $display("%s: %s stream on rings 0 and 1, read latency %0d to %0d cycles, %0d batches", name,
-             periodic ? "periodic" : $sformatf("%0d %% inline", inline_share),
+    $display("%s: %s stream on %0d ring(s), read latency %0d to %0d cycles, %0d batches", name,
+             periodic ? "periodic" : $sformatf("%0d %% inline", inline_share), rings,
              tb_top.mem.latency_min, tb_top.mem.latency_max, batch_count);
 
-    // Fill both rings, then start them
+    // Fill the rings, then start them
     tb_top.sw.hold_tail = 1;
-    for (int r = 0; r < MIX_RINGS; r++) begin
+    for (int r = 0; r < rings; r++) begin
       posted[r] = 0;
       for (int i = 0; i < 2 * MIX_BATCH; i++) begin
         mix_post(r, periodic, inline_share, posted[r]);
@@ -138,11 +146,12 @@
     tail_cycle = tb_top.cycle;
     tb_top.sw.tx_flush_tails();
 
-    // Keep both rings full, and end the measure when the first ring gets its last batch
+    // Keep the rings full, and end the measure when the first ring gets its last batch
     stop_cycle = 0;
-    while (batches[0] < batch_count || batches[1] < batch_count) begin
+    open = 1;
+    while (open) begin
       tb_top.sw.tx_poll();
-      for (int r = 0; r < MIX_RINGS; r++) begin
+      for (int r = 0; r < rings; r++) begin
         int waiting;
         if (batches[r] == batch_count) continue;
         mix_waiting(r, waiting);
@@ -154,6 +163,8 @@
                    tb_top.cycle - tail_cycle);
         end
       end
+      open = 0;
+      for (int r = 0; r < rings; r++) open |= batches[r] < batch_count;
       repeat (20) @(posedge clk);
     end
     tb_top.sw.hold_tail = 0;
