@@ -340,6 +340,7 @@ package ul_pkg;
   localparam int unsigned TXBUF_POOL_PAGES = 64;
   localparam int unsigned TXBUF_HELD_SHARE = 8;
   localparam int unsigned TXBUF_OPEN_SHARE = 32;
+  localparam int unsigned TXBUF_POOL_KEEP = 8;
   localparam int unsigned FRAME_PAGES_MAX = 8;
   localparam int unsigned RXBUF_LINES = 1024;
   localparam int unsigned RXBUF_LINE_W = 10;

@@ -12,7 +12,7 @@ module ul_txbuf
           ul_txpace_if.user pace
 );
 
-  localparam int unsigned CLASS_DEPTH = 32;
+  localparam int unsigned CLASS_DEPTH = 64;
   localparam int unsigned LINK_W = 2 * TXBUF_PAGE_W + PAGE_COUNT_W;
   localparam int unsigned RECORD_W = $clog2(CLASS_DEPTH + 1);
   localparam int unsigned LINE_SHIFT = $clog2(LINE_BYTES);
@@ -155,6 +155,7 @@ module ul_txbuf
       .rst_n           (rst_n),
       .clear           (clear),
       .held            (heads.held),
+      .never_held      (~(cfg.qbv_enable | cfg.cbs_enable)),
       .rsv_valid       (page.rsv_valid),
       .rsv_class       (page.rsv_class),
       .rsv_pages       (page.rsv_pages),

@@ -10,6 +10,9 @@ module ul_txbuf_pages
     // Classes whose head the scheduler holds back, registered there
     input logic [NUM_CLASSES-1:0] held,
 
+    // Classes that neither a gate nor a shaper can hold
+    input logic [NUM_CLASSES-1:0] never_held,
+
     // Reservation check
     input  logic                    rsv_valid,
     input  logic [     CLASS_W-1:0] rsv_class,
@@ -50,7 +53,9 @@ module ul_txbuf_pages
     output logic [PAGE_COUNT_W-1:0] room_pages[NUM_CLASSES]
 );
 
-  localparam int unsigned USED_W = $clog2(TXBUF_RESERVED_PAGES + TXBUF_OPEN_SHARE + 1);
+  localparam int unsigned USED_W = $clog2(
+      TXBUF_RESERVED_PAGES + TXBUF_POOL_PAGES - TXBUF_POOL_KEEP + 1
+  );
   localparam int unsigned POOL_W = $clog2(TXBUF_POOL_PAGES + 1);
   localparam int unsigned COUNT_W = TXBUF_PAGE_W + 1;
   localparam int unsigned ROOM_MAX = 15;
@@ -72,6 +77,7 @@ module ul_txbuf_pages
 
   // Admission
   logic [ NUM_CLASSES-1:0] held_q;
+  logic [ NUM_CLASSES-1:0] never_held_q;
   logic [ NUM_CLASSES-1:0] timed_last;
   logic [      POOL_W-1:0] room_plain         [NUM_CLASSES];
   logic [      POOL_W-1:0] room_timed         [NUM_CLASSES];
@@ -99,8 +105,10 @@ module ul_txbuf_pages
         POOL_W'(pages - (USED_W + 1)'(TXBUF_RESERVED_PAGES)) : '0;
   endfunction
 
-  // Room of each class from the registered counts. A timed request of a class that is not held
-  // may take pool pages up to the held share, or more while G <= (F - 2Q) / 3.
+  // Room of each class from the registered counts. A plain request of a class that can never be
+  // held may go past the open share while TXBUF_POOL_KEEP pool pages stay free. A timed request
+  // of a class that is not held may take pool pages up to the held share, or more while
+  // G <= (F - 2Q) / 3.
   always_comb begin
     used_total = '0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -110,6 +118,7 @@ module ul_txbuf_pages
       logic [POOL_W-1:0] pool_room;
       logic [POOL_W-1:0] held_room;
       logic [POOL_W-1:0] spare;
+      logic [POOL_W-1:0] beyond;
       own_room = (used[c] < USED_W'(TXBUF_RESERVED_PAGES)) ?
           POOL_W'(USED_W'(TXBUF_RESERVED_PAGES) - used[c]) : '0;
       pool_held = pool_part((USED_W + 1)'(used[c]));
@@ -117,6 +126,9 @@ module ul_txbuf_pages
       share = held_q[c] ? POOL_W'(TXBUF_HELD_SHARE) : POOL_W'(TXBUF_OPEN_SHARE);
       pool_room = (pool_held < share) ? share - pool_held : '0;
       pool_room = (pool_room < pool_free) ? pool_room : pool_free;
+      beyond = (never_held_q[c] && !held_q[c] && (pool_free > POOL_W'(TXBUF_POOL_KEEP))) ?
+          pool_free - POOL_W'(TXBUF_POOL_KEEP) : '0;
+      pool_room = (beyond > pool_room) ? beyond : pool_room;
       room_plain[c] = own_room + pool_room;
 
       held_room = (pool_held < POOL_W'(TXBUF_HELD_SHARE)) ?
@@ -137,17 +149,19 @@ module ul_txbuf_pages
   // keep the timed flag of each class's last request for its published room
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      held_q     <= '0;
-      timed_last <= '0;
+      held_q       <= '0;
+      never_held_q <= '0;
+      timed_last   <= '0;
     end else begin
-      held_q <= held;
+      held_q       <= held;
+      never_held_q <= never_held;
       if (rsv_valid) begin
         timed_last[rsv_class] <= rsv_timed;
       end
     end
   end
 
-  // Publish the room a cycle late. A grant, a change of the held bit or of the timed flag in
+  // Publish the room a cycle late. A grant, a change of either held bit or of the timed flag in
   // the previous cycle is not in it yet, so show no room then to keep the published value at
   // or below the true one.
   always_ff @(posedge clk) begin
@@ -157,7 +171,7 @@ module ul_txbuf_pages
       end
     end else begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (rsv_take || (held[c] != held_q[c]) ||
+        if (rsv_take || (held[c] != held_q[c]) || (never_held[c] != never_held_q[c]) ||
             (rsv_valid && (rsv_class == CLASS_W'(c)) && (rsv_timed != timed_last[c]))) begin
           room_pages[c] <= '0;
         end else begin

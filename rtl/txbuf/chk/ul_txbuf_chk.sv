@@ -3,7 +3,9 @@
 module ul_txbuf_chk
   import ul_pkg::*;
 #(
-    parameter int unsigned USED_W = $clog2(TXBUF_RESERVED_PAGES + TXBUF_OPEN_SHARE + 1),
+    parameter int unsigned USED_W = $clog2(
+        TXBUF_RESERVED_PAGES + TXBUF_POOL_PAGES - TXBUF_POOL_KEEP + 1
+    ),
     parameter int unsigned POOL_W = $clog2(TXBUF_POOL_PAGES + 1)
 ) (
     input logic                   clk,
@@ -12,6 +14,7 @@ module ul_txbuf_chk
     input logic [NUM_CLASSES-1:0] head_valid,
     input logic [NUM_CLASSES-1:0] held_in,
     input logic [NUM_CLASSES-1:0] held,
+    input logic [NUM_CLASSES-1:0] never_held_in,
     input logic                   cmd_valid,
     input logic [    CLASS_W-1:0] cmd_class,
     input logic                   cmd_release,
@@ -33,9 +36,9 @@ module ul_txbuf_chk
     input logic [NUM_CLASSES-1:0] timed_last,
     input logic                   rsv_ready,
     input logic [NUM_CLASSES-1:0] record_free,
-    input logic [     USED_W-1:0] used       [NUM_CLASSES],
+    input logic [     USED_W-1:0] used         [NUM_CLASSES],
     input logic [     POOL_W-1:0] pool_free,
-    input logic [            3:0] room_pages [NUM_CLASSES]
+    input logic [            3:0] room_pages   [NUM_CLASSES]
 );
 
   // Pool pages held for a page count
@@ -45,7 +48,7 @@ module ul_txbuf_chk
 
   // Admission rule on the counts of the cycle
   function automatic logic rule_admits(int held_pages, int pages, int free_pool, logic class_held,
-                                       logic timed);
+                                       logic class_never_held, logic timed);
     int held_before;
     int after;
     int grant;
@@ -60,6 +63,9 @@ module ul_txbuf_chk
           int'(TXBUF_HELD_SHARE);
     end else begin
       share = int'(TXBUF_OPEN_SHARE);
+      if (class_never_held && (free_pool - grant >= int'(TXBUF_POOL_KEEP))) begin
+        share = after;
+      end
     end
     return (grant == 0) || ((grant <= free_pool) && (after <= share));
   endfunction
@@ -84,6 +90,7 @@ module ul_txbuf_chk
   logic                   grant_held_q;
   logic [NUM_CLASSES-1:0] held_q;
   logic [NUM_CLASSES-1:0] held_in_q;
+  logic [NUM_CLASSES-1:0] never_held;
   logic [     USED_W-1:0] used_q        [NUM_CLASSES];
 
   int                     granted_pool;
@@ -95,6 +102,7 @@ module ul_txbuf_chk
     grant_held_q <= held[rsv_class];
     held_q <= held;
     held_in_q <= held_in;
+    never_held <= (rst_n && !clear) ? never_held_in : '0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       used_q[c] <= used[c];
     end
@@ -156,7 +164,12 @@ module ul_txbuf_chk
   a_grant_rule :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       (rsv_valid && rsv_ready) |-> rule_admits(
-      int'(used[rsv_class]), int'(rsv_pages), int'(pool_free), held[rsv_class], rsv_timed
+      int'(used[rsv_class]),
+      int'(rsv_pages),
+      int'(pool_free),
+      held[rsv_class],
+      never_held[rsv_class],
+      rsv_timed
   ))
   else
     $error(
@@ -170,7 +183,12 @@ module ul_txbuf_chk
   a_refusal_rule :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       (rsv_valid && record_free[rsv_class] && rule_admits(
-      int'(used[rsv_class]), int'(rsv_pages), int'(pool_free), held[rsv_class], rsv_timed
+      int'(used[rsv_class]),
+      int'(rsv_pages),
+      int'(pool_free),
+      held[rsv_class],
+      never_held[rsv_class],
+      rsv_timed
   )) |-> rsv_ready)
   else
     $error(
@@ -190,8 +208,16 @@ module ul_txbuf_chk
 
   a_open_grant_share :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
-      (checked_q && grant_q) |-> (granted_pool <= TXBUF_OPEN_SHARE))
+      (checked_q && grant_q) |-> (granted_pool <= TXBUF_POOL_PAGES - TXBUF_POOL_KEEP))
   else $error("ul_txbuf: class %0d above the open pool share", grant_class_q);
+
+  // A grant past the open share leaves the kept pool pages free
+  a_open_grant_keep :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      (checked_q && grant_q && (granted_pool > TXBUF_OPEN_SHARE))
+      |-> (pool_held <= TXBUF_POOL_PAGES - TXBUF_POOL_KEEP))
+  else
+    $error("ul_txbuf: class %0d went past the open share into the kept pool pages", grant_class_q);
 
   a_ready_needs_valid :
   assert property (@(posedge clk) disable iff (!rst_n) rsv_ready |-> rsv_valid && !clear)
@@ -215,7 +241,7 @@ module ul_txbuf_chk
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
     a_class_pages :
     assert property (@(posedge clk) disable iff (!rst_n)
-        int'(used[c]) <= TXBUF_RESERVED_PAGES + TXBUF_OPEN_SHARE)
+        int'(used[c]) <= TXBUF_RESERVED_PAGES + TXBUF_POOL_PAGES - TXBUF_POOL_KEEP)
     else $error("ul_txbuf: class %0d holds %0d pages", c, used[c]);
 
     // A class grows only by a grant of its own
@@ -233,7 +259,7 @@ module ul_txbuf_chk
     a_room_not_optimistic :
     assert property (@(posedge clk) disable iff (!rst_n || clear)
         (room_pages[c] != '0) |-> rule_admits(
-        int'(used[c]), int'(room_pages[c]), int'(pool_free), held[c], timed_last[c]
+        int'(used[c]), int'(room_pages[c]), int'(pool_free), held[c], never_held[c], timed_last[c]
     ))
     else
       $error(
