@@ -439,9 +439,9 @@ A write response error on a burst of records sets IRQ_TX_CAUSE[1]. Its records a
 Transmit buffering
 ~~~~~~~~~~~~~~~~~~
 
-Frames wait for release in the page store. Each class has 32 records. A record is held by every frame of the class that the DMA has admitted and the scheduler has not yet released or rejected, error records included. Classes are released in strict priority, class 7 highest.
+Frames wait for release in the page store. Each class has 64 records. A record is held by every frame of the class that the DMA has admitted and the scheduler has not yet released or rejected, error records included. Classes are released in strict priority, class 7 highest.
 
-The DMA admits a frame into its class before it issues any read of the frame's buffers. Admission takes one record and the pages of the frame. A class can take the frame when it holds fewer than 32 records and the page rule of "Page store" lets it take the pages. A class that cannot take the next frame of its ring is full. Admission is the only point at which the DMA waits for a class, so every byte the DMA reads has a place in the page store, and ``m_axi_rready`` stays high.
+The DMA admits a frame into its class before it issues any read of the frame's buffers. Admission takes one record and the pages of the frame. A class can take the frame when it holds fewer than 64 records and the page rule of "Page store" lets it take the pages. A class that cannot take the next frame of its ring is full. Admission is the only point at which the DMA waits for a class, so every byte the DMA reads has a place in the page store, and ``m_axi_rready`` stays high.
 
 Ring selection
 ^^^^^^^^^^^^^^
@@ -1279,7 +1279,7 @@ For every stream of the read table, allow a start-up interval of 3,200 cycles (8
 Page store
 ~~~~~~~~~~
 
-The transmit page store holds 32 KB as 128 pages of 256 bytes. Every class owns 8 pages (2 KB), which hold one frame of the longest FRAME_LEN, and the other 64 pages form a pool that the classes share. Pages hold frame bytes only. The record of each frame is kept in its class queue, which has 32 records per class.
+The transmit page store holds 32 KB as 128 pages of 256 bytes. Every class owns 8 pages (2 KB), which hold one frame of the longest FRAME_LEN, and the other 64 pages form a pool that the classes share. Pages hold frame bytes only. The record of each frame is kept in its class queue, which has 64 records per class.
 
 The transmit DMA admits a frame into its class before it issues the frame's reads. Admission takes one record and P pages, where P is ceil(FRAME_LEN / 256) for a well-formed descriptor and 0 for a malformed one, whose error record holds no bytes. The store has one admission port (``rsv_valid``, ``rsv_class``, ``rsv_pages`` and ``rsv_ready`` of ``ul_page_if``), so two classes never ask in the same cycle, and it answers in the cycle of the request. A refused request is withdrawn.
 
@@ -1302,10 +1302,14 @@ with the share S_c chosen as follows:
      - 8
    * - Class not held, ``rsv_timed`` 1
      - max(8, floor((F - G) / 2))
-   * - Class not held, ``rsv_timed`` 0
+   * - Class not held, ``rsv_timed`` 0, CTRL.QBV or CTRL.CBS of its ring set
      - 32
+   * - Class not held, ``rsv_timed`` 0, CTRL.QBV and CTRL.CBS of its ring clear
+     - max(32, Q_c + F - 8)
 
-A held class can therefore grow to its own 8 pages and 8 pool pages, and a class that is not held to its own 8 and 32 pool pages. A timed frame takes pool pages up to 8, and beyond that only while its class holds no more pool pages after the grant than half of those that stay free after it. Launch-time classes whose frames wait far ahead therefore leave most of the pool to a class that streams:
+A held class can therefore grow to its own 8 pages and 8 pool pages, and a gated or shaped class that is not held to its own 8 and 32 pool pages. A class without a gate or shaper is never held (see "Held classes"). Its frames without a launch time can take pool pages beyond 32 as long as 8 pool pages stay free after the grant, so a stream on one such ring can grow to its own 8 and 56 pool pages, which is 56 frames of 64 bytes queued ahead of a 1,996-byte frame. The 8 pool pages that it leaves are there for a class that starts next to it.
+
+The store takes CTRL.QBV and CTRL.CBS from the configuration a cycle late. A CTRL write that changes either bit applies to the requests of its class from at most three cycles after the write, and a request in between is judged on the old or the new value. The class shows a ``room_pages`` of 0 in the cycle after the store takes the change. A timed frame takes pool pages up to 8, and beyond that only while its class holds no more pool pages after the grant than half of those that stay free after it. Launch-time classes whose frames wait far ahead therefore leave most of the pool to a class that streams. The table gives the pages of a streaming class that is gated or shaped. A streaming class without either takes up to 8 pool pages fewer than the free pool instead of 32, so next to one launch-time class it holds 48 pages (8-page frames) or 43 pages (1-page frames), and a launch-time class that starts after it has filled gets 8 pool pages:
 
 .. list-table:: Pool pages of launch-time classes that wait far ahead
    :header-rows: 1
@@ -1411,6 +1415,7 @@ These cases fall outside that table:
 - Pages that a class took while it was not held stay with it when it becomes held. A gated class whose gate is open and that waits only for the wire or a higher class is not held, so it can carry up to 32 pool pages into its closed interval. Two such classes can hold the whole pool for that interval, and a streaming class then has its own 8 pages (about 8.0 Gb/s at 25 Gb/s and 1 us, 5.4 Gb/s at 10 Gb/s).
 - Classes that wait only for a higher class are not held. Two lower classes with full rings can hold the whole pool when a higher class starts, which then starts on its own 8 pages and gains pool pages only as the lower classes send in the idle wire time between its frames. The start-up interval of "Transmit reads and line rate" assumes that the stream can take 32 pages, and it does not hold in this case.
 - Two open classes can take the whole pool between them (32 pool pages each), and a third class then has its own 8 pages until their frames leave. Classes that are not held send, so their pages return at line rate.
+- A class without a gate or shaper that streams alone holds up to 56 pool pages. A class that starts next to it has its own 8 pages and 8 pool pages, and gains more only as the first class sends. If the new class is higher and keeps the wire busy, that happens only in the idle wire time between its frames, as in the case of two lower classes above.
 
 The counts change as follows, with t the cycle of the event:
 
