@@ -358,7 +358,13 @@ interface ul_cfg_if;
       output ev_tx_cpl_ring_full
   );
 
-  modport txbuf(input tx_stop, input tx_clear, input qbv_enable, input cbs_enable);
+  modport txbuf(
+      input tx_stop,
+      input tx_clear,
+      input launch_enable,
+      input qbv_enable,
+      input cbs_enable
+  );
 
   modport txsched(
       input tx_enable,

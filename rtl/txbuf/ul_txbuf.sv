@@ -155,7 +155,7 @@ module ul_txbuf
       .rst_n           (rst_n),
       .clear           (clear),
       .held            (heads.held),
-      .never_held      (~(cfg.qbv_enable | cfg.cbs_enable)),
+      .unscheduled     (~(cfg.launch_enable | cfg.qbv_enable | cfg.cbs_enable)),
       .rsv_valid       (page.rsv_valid),
       .rsv_class       (page.rsv_class),
       .rsv_pages       (page.rsv_pages),

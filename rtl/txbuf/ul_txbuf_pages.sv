@@ -10,8 +10,8 @@ module ul_txbuf_pages
     // Classes whose head the scheduler holds back, registered there
     input logic [NUM_CLASSES-1:0] held,
 
-    // Classes that neither a gate nor a shaper can hold
-    input logic [NUM_CLASSES-1:0] never_held,
+    // Classes with no launch time, gate or shaper
+    input logic [NUM_CLASSES-1:0] unscheduled,
 
     // Reservation check
     input  logic                    rsv_valid,
@@ -77,7 +77,7 @@ module ul_txbuf_pages
 
   // Admission
   logic [ NUM_CLASSES-1:0] held_q;
-  logic [ NUM_CLASSES-1:0] never_held_q;
+  logic [ NUM_CLASSES-1:0] unscheduled_q;
   logic [ NUM_CLASSES-1:0] timed_last;
   logic [      POOL_W-1:0] room_plain         [NUM_CLASSES];
   logic [      POOL_W-1:0] room_timed         [NUM_CLASSES];
@@ -105,8 +105,8 @@ module ul_txbuf_pages
         POOL_W'(pages - (USED_W + 1)'(TXBUF_RESERVED_PAGES)) : '0;
   endfunction
 
-  // Room of each class from the registered counts. A plain request of a class that can never be
-  // held may go past the open share while TXBUF_POOL_KEEP pool pages stay free. A timed request
+  // Room of each class from the registered counts. A plain request of an unscheduled class that
+  // is not held may go past the open share while TXBUF_POOL_KEEP pool pages stay free. A timed request
   // of a class that is not held may take pool pages up to the held share, or more while
   // G <= (F - 2Q) / 3.
   always_comb begin
@@ -126,7 +126,7 @@ module ul_txbuf_pages
       share = held_q[c] ? POOL_W'(TXBUF_HELD_SHARE) : POOL_W'(TXBUF_OPEN_SHARE);
       pool_room = (pool_held < share) ? share - pool_held : '0;
       pool_room = (pool_room < pool_free) ? pool_room : pool_free;
-      beyond = (never_held_q[c] && !held_q[c] && (pool_free > POOL_W'(TXBUF_POOL_KEEP))) ?
+      beyond = (unscheduled_q[c] && !held_q[c] && (pool_free > POOL_W'(TXBUF_POOL_KEEP))) ?
           pool_free - POOL_W'(TXBUF_POOL_KEEP) : '0;
       pool_room = (beyond > pool_room) ? beyond : pool_room;
       room_plain[c] = own_room + pool_room;
@@ -149,12 +149,12 @@ module ul_txbuf_pages
   // keep the timed flag of each class's last request for its published room
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      held_q       <= '0;
-      never_held_q <= '0;
-      timed_last   <= '0;
+      held_q        <= '0;
+      unscheduled_q <= '0;
+      timed_last    <= '0;
     end else begin
-      held_q       <= held;
-      never_held_q <= never_held;
+      held_q        <= held;
+      unscheduled_q <= unscheduled;
       if (rsv_valid) begin
         timed_last[rsv_class] <= rsv_timed;
       end
@@ -171,7 +171,7 @@ module ul_txbuf_pages
       end
     end else begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (rsv_take || (held[c] != held_q[c]) || (never_held[c] != never_held_q[c]) ||
+        if (rsv_take || (held[c] != held_q[c]) || (unscheduled[c] != unscheduled_q[c]) ||
             (rsv_valid && (rsv_class == CLASS_W'(c)) && (rsv_timed != timed_last[c]))) begin
           room_pages[c] <= '0;
         end else begin

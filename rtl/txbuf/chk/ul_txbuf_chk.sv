@@ -14,7 +14,7 @@ module ul_txbuf_chk
     input logic [NUM_CLASSES-1:0] head_valid,
     input logic [NUM_CLASSES-1:0] held_in,
     input logic [NUM_CLASSES-1:0] held,
-    input logic [NUM_CLASSES-1:0] never_held_in,
+    input logic [NUM_CLASSES-1:0] unscheduled_in,
     input logic                   cmd_valid,
     input logic [    CLASS_W-1:0] cmd_class,
     input logic                   cmd_release,
@@ -36,9 +36,9 @@ module ul_txbuf_chk
     input logic [NUM_CLASSES-1:0] timed_last,
     input logic                   rsv_ready,
     input logic [NUM_CLASSES-1:0] record_free,
-    input logic [     USED_W-1:0] used         [NUM_CLASSES],
+    input logic [     USED_W-1:0] used          [NUM_CLASSES],
     input logic [     POOL_W-1:0] pool_free,
-    input logic [            3:0] room_pages   [NUM_CLASSES]
+    input logic [            3:0] room_pages    [NUM_CLASSES]
 );
 
   // Pool pages held for a page count
@@ -48,7 +48,7 @@ module ul_txbuf_chk
 
   // Admission rule on the counts of the cycle
   function automatic logic rule_admits(int held_pages, int pages, int free_pool, logic class_held,
-                                       logic class_never_held, logic timed);
+                                       logic class_unscheduled, logic timed);
     int held_before;
     int after;
     int grant;
@@ -63,7 +63,7 @@ module ul_txbuf_chk
           int'(TXBUF_HELD_SHARE);
     end else begin
       share = int'(TXBUF_OPEN_SHARE);
-      if (class_never_held && (free_pool - grant >= int'(TXBUF_POOL_KEEP))) begin
+      if (class_unscheduled && (free_pool - grant >= int'(TXBUF_POOL_KEEP))) begin
         share = after;
       end
     end
@@ -90,7 +90,7 @@ module ul_txbuf_chk
   logic                   grant_held_q;
   logic [NUM_CLASSES-1:0] held_q;
   logic [NUM_CLASSES-1:0] held_in_q;
-  logic [NUM_CLASSES-1:0] never_held;
+  logic [NUM_CLASSES-1:0] unscheduled;
   logic [     USED_W-1:0] used_q        [NUM_CLASSES];
 
   int                     granted_pool;
@@ -102,7 +102,7 @@ module ul_txbuf_chk
     grant_held_q <= held[rsv_class];
     held_q <= held;
     held_in_q <= held_in;
-    never_held <= (rst_n && !clear) ? never_held_in : '0;
+    unscheduled <= (rst_n && !clear) ? unscheduled_in : '0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       used_q[c] <= used[c];
     end
@@ -168,7 +168,7 @@ module ul_txbuf_chk
       int'(rsv_pages),
       int'(pool_free),
       held[rsv_class],
-      never_held[rsv_class],
+      unscheduled[rsv_class],
       rsv_timed
   ))
   else
@@ -187,7 +187,7 @@ module ul_txbuf_chk
       int'(rsv_pages),
       int'(pool_free),
       held[rsv_class],
-      never_held[rsv_class],
+      unscheduled[rsv_class],
       rsv_timed
   )) |-> rsv_ready)
   else
@@ -259,7 +259,7 @@ module ul_txbuf_chk
     a_room_not_optimistic :
     assert property (@(posedge clk) disable iff (!rst_n || clear)
         (room_pages[c] != '0) |-> rule_admits(
-        int'(used[c]), int'(room_pages[c]), int'(pool_free), held[c], never_held[c], timed_last[c]
+        int'(used[c]), int'(room_pages[c]), int'(pool_free), held[c], unscheduled[c], timed_last[c]
     ))
     else
       $error(
