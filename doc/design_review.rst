@@ -733,3 +733,53 @@ The change that gives every transmit class 32 records, defers a frame whose ring
      - Minor
      - Not stated. A verifier can rely on the rules of whole and part blocks but not on the cycle of the switch.
      - None.
+
+Twelfth review
+--------------
+
+The change that gives every transmit class 64 records and lets an unscheduled class take pool pages beyond the open share, so that a stream on one ring keeps line rate, was reviewed from its specification draft by a reviewer who had no part in it and did not read the RTL. The draft gave the larger share to every class without a gate or shaper. The specification carries each fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - Class 2 has CTRL.LAUNCH set and no gate or shaper. Its head is a 1,996-byte frame due 200 us ahead, with frames without a launch time behind it. The class is not held, so those frames take 56 pool pages for the whole lead time, and a stream of class 5 at 1 us is left 16 pages, about 16 Gb/s instead of line rate.
+     - Serious
+     - Only an unscheduled class, whose ring has CTRL.LAUNCH, CTRL.QBV and CTRL.CBS clear, takes pool pages beyond 32.
+     - TXBUF_UNIT_LAUNCH
+   * - M2
+     - The unit bench of the page store still modelled 32 records and the open share of 32 for every class, so its rule checks fail on the new RTL, and no test covered growth to 56 pool pages, the 8 pages kept free or the late copy of the CTRL bits.
+     - Serious
+     - The bench models follow the new rule, and new unit tests cover it.
+     - TXBUF_UNIT_NEW
+   * - M3
+     - An unscheduled class that holds 56 pool pages gets CTRL.QBV with its gate closed for 200 us. It keeps its pages through the closed interval, and a stream of another class runs at about 16 Gb/s meanwhile.
+     - Minor
+     - Pages are never taken back. The specification states the case among the limits of the pool and asks you to set CTRL.LAUNCH, CTRL.QBV and CTRL.CBS only on a drained ring. The known issues list it.
+     - None.
+   * - M4
+     - The draft said that a class without a gate or shaper is never held. A class whose head last waited for its gate keeps its recorded wait after CTRL.QBV is cleared, and stays held until its next frame is judged.
+     - Minor
+     - The rows of the share table are taken in order, so a held class gets 8 whatever its CTRL bits, and the claim is gone.
+     - Bound assertions ``a_grant_rule``, ``a_refusal_rule`` and ``a_room_not_optimistic`` judge every request on the held copy first.
+   * - M5
+     - The stated pages of a streaming class next to held classes (40 for k = 1 to 4) and next to one launch-time class (48 or 43) did not hold for an unscheduled stream, or held only for frames of the same size, and "gated or shaped" named a shaped class, which is always held.
+     - Minor
+     - The specification gives 56 and 48 pages for k = 1 and 2, names the frame sizes of the 48 and 43 pages, and speaks of a ring that is not unscheduled.
+     - The text.
+   * - M6
+     - Measured figures in the specification and the known issues predated the change, the one-ring tests had no result, and the known issues still said that two lower classes are needed to hold the pool when a higher class starts.
+     - Minor
+     - The mixed-stream table, the known issues and the README give figures measured on the new RTL, and one lower unscheduled class is named beside two lower classes.
+     - The ``tx_mix_*`` and ``tx_one_ring_*`` sweeps, ``pool_higher_start``, ``gate_closed_long``, ``launch_train_25g`` and ``launch_train_close_25g`` at the seeds that the documents give.
+   * - M7
+     - The draft said that a CTRL change applies within three cycles of the write without naming the cycle, so a model could not check the room shown around the change.
+     - Minor
+     - Requests up to cycle w + 2 of a CTRL write are judged on the old bits and from w + 3 on the new ones, and the class shows no room in cycle w + 3.
+     - TXBUF_UNIT_CFG

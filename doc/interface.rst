@@ -1105,7 +1105,7 @@ Because an ID is held for a whole memory round trip whatever the length of its r
 
 N = R x T_hold / T_wire
 
-where R is the mean number of reads per frame (data reads plus the frame's share of its descriptor block), T_hold is the mean time from a read's address handshake to its last beat, and T_wire is the mean wire time of a frame at 25 Gb/s, 0.32 ns per wire byte of "Wire length" (gap included). T_hold is the memory latency plus about 70 ns for the beats of a 16-beat read, which the memory can interleave with other reads. Transmit sustains 25 Gb/s on a stream whose N is at most 16 over the stream. Stretches of a random stream above the mean are covered by the frames already queued in the page store. A stream whose N is above 16 runs at 25 Gb/s x 16 / N at most.
+where R is the mean number of reads per frame (data reads plus the frame's share of its descriptor block), T_hold is the mean time from a read's address handshake to its last beat, and T_wire is the mean wire time of a frame at 25 Gb/s, 0.32 ns per wire byte of "Wire length" (gap included). T_hold is the memory latency plus about 70 ns for the beats of a 16-beat read, which the memory can interleave with other reads. Transmit sustains 25 Gb/s on a stream whose N is at most 16 over the stream. Stretches of a random stream above the mean are covered by the frames already queued in the page store. A 1,996-byte gathered frame is ready for release about 1.4 us after its admission at a latency near 1 us (its reads, paced to the read data channel, and its drain into the page store), so the frames queued ahead of it must last that long on the wire. On two rings the frames of the other class fill the gap. On one ring they must come from the frame's own class, which holds up to 64 frames and 64 pages when it is unscheduled (see "Page store"), or 56 frames of 64 bytes ahead of the long frame. A class whose ring has CTRL.LAUNCH, CTRL.QBV or CTRL.CBS set keeps at most 40 pages, about 1.1 us of 64-byte frames, so a stream on one such ring can lose a start position before a long gathered frame at a latency near 1 us. A stream whose N is above 16 runs at 25 Gb/s x 16 / N at most.
 
 The table gives the arithmetic of the streams that the tests measure. It counts MACsec frames without an SCI (48 bytes of wire overhead), the shorter wire time and so the harder case, and descriptor blocks of four entries where the stream keeps its rings full.
 
@@ -1205,7 +1205,7 @@ The table gives the arithmetic of the streams that the tests measure. It counts 
      - 24.7
      - no, 16.2 Gb/s at most
 
-The figures are computed from the layout of each stream, not measured, except the line rate of the mixed and periodic rows. These streams are measured with rings 0 and 1 kept full (24 to 40 frames between HEAD and TAIL, TAIL moved once per 16 frames), one SC without an SCI (GCM-AES-128, confidentiality on, offset 0) and gathered frames cut into the fewest buffers of at most 700 bytes of equal length, none across a 4 KB boundary. ``make test TEST=tx_mix_85 SEED=n`` runs 768 frames of the 85 % stream, and ``tx_mix_70``, ``tx_mix_periodic`` and ``tx_mix_periodic_1us`` run the other rows in the same way. ``tx_mix_85_long`` and ``tx_mix_periodic_long`` run 2,048 frames of the 85 % and periodic streams at 200 ns to 1 us. Each test fails on any start position lost from 3,200 cycles after the first TAIL write. The current design loses none at seeds 180 to 189 (180 to 185 for the long tests):
+The figures are computed from the layout of each stream, not measured, except the line rate of the mixed and periodic rows. These streams are measured on rings 0 and 1 and on ring 0 alone, each ring unscheduled and kept full (24 to 40 frames between HEAD and TAIL, TAIL moved once per 16 frames), one SC without an SCI (GCM-AES-128, confidentiality on, offset 0) and gathered frames cut into the fewest buffers of at most 700 bytes of equal length, none across a 4 KB boundary. ``make test TEST=tx_mix_85 SEED=n`` runs 768 frames of the 85 % stream, and ``tx_mix_70``, ``tx_mix_periodic`` and ``tx_mix_periodic_1us`` run the other rows in the same way. ``tx_mix_85_long`` and ``tx_mix_periodic_long`` run 2,048 frames of the 85 % and periodic streams at 200 ns to 1 us. The ``tx_one_ring_*`` tests run 800 frames of each stream on ring 0 alone. Each test fails on any start position lost from 3,200 cycles after the first TAIL write:
 
 .. list-table:: Rate over the window from 3,200 cycles after the first TAIL write
    :header-rows: 1
@@ -1239,6 +1239,22 @@ The figures are computed from the layout of each stream, not measured, except th
      - 180 to 185
      - 0
      - 25.00 Gb/s
+   * - ``tx_one_ring_70``
+     - 190 to 197
+     - 0
+     - 24.98 Gb/s
+   * - ``tx_one_ring_85``
+     - 190 to 197
+     - 0
+     - 24.98 Gb/s
+   * - ``tx_one_ring_periodic``
+     - 190 to 197
+     - 0
+     - 25.00 Gb/s
+   * - ``tx_one_ring_periodic_1us``
+     - 190 to 197
+     - 1 at seeds 191, 194, 195 and 196 (572 to 932 bytes, 3,779 to 4,248 cycles after the first TAIL write), 0 at the others
+     - 24.85 to 25.00 Gb/s
 
 The rate over the window counts each frame's wire bytes without the rounding of its start to lane 0 or 4, so a stream at line rate shows slightly less than 25 Gb/s.
 
@@ -1302,14 +1318,18 @@ with the share S_c chosen as follows:
      - 8
    * - Class not held, ``rsv_timed`` 1
      - max(8, floor((F - G) / 2))
-   * - Class not held, ``rsv_timed`` 0, CTRL.QBV or CTRL.CBS of its ring set
+   * - Class not held, ``rsv_timed`` 0, ring with CTRL.LAUNCH, CTRL.QBV or CTRL.CBS set
      - 32
-   * - Class not held, ``rsv_timed`` 0, CTRL.QBV and CTRL.CBS of its ring clear
+   * - Class not held, ``rsv_timed`` 0, ring with CTRL.LAUNCH, CTRL.QBV and CTRL.CBS clear (an unscheduled class)
      - max(32, Q_c + F - 8)
 
-A held class can therefore grow to its own 8 pages and 8 pool pages, and a gated or shaped class that is not held to its own 8 and 32 pool pages. A class without a gate or shaper is never held (see "Held classes"). Its frames without a launch time can take pool pages beyond 32 as long as 8 pool pages stay free after the grant, so a stream on one such ring can grow to its own 8 and 56 pool pages, which is 56 frames of 64 bytes queued ahead of a 1,996-byte frame. The 8 pool pages that it leaves are there for a class that starts next to it.
+The rows are taken in order, so a held class gets 8 whatever its CTRL bits. A held class can therefore grow to its own 8 pages and 8 pool pages, and a class that is not held to its own 8 and 32 pool pages. A timed frame takes pool pages up to 8, and beyond that only while its class holds no more pool pages after the grant than half of those that stay free after it.
 
-The store takes CTRL.QBV and CTRL.CBS from the configuration a cycle late. A CTRL write that changes either bit applies to the requests of its class from at most three cycles after the write, and a request in between is judged on the old or the new value. The class shows a ``room_pages`` of 0 in the cycle after the store takes the change. A timed frame takes pool pages up to 8, and beyond that only while its class holds no more pool pages after the grant than half of those that stay free after it. Launch-time classes whose frames wait far ahead therefore leave most of the pool to a class that streams. The table gives the pages of a streaming class that is gated or shaped. A streaming class without either takes up to 8 pool pages fewer than the free pool instead of 32, so next to one launch-time class it holds 48 pages (8-page frames) or 43 pages (1-page frames), and a launch-time class that starts after it has filled gets 8 pool pages:
+An unscheduled class, whose frames wait for nothing but the wire and the higher classes, can take pool pages beyond 32 as long as 8 pool pages stay free after the grant. A stream on one unscheduled ring therefore grows to its own 8 and 56 pool pages. That is 56 frames of 64 bytes queued ahead of a 1,996-byte frame, which "Transmit reads and line rate" needs for a stream on one ring. The 8 pool pages that it leaves are there for a class that starts next to it.
+
+The store takes the CTRL.LAUNCH, CTRL.QBV and CTRL.CBS bits of each class ring from the copy that the scheduler uses. Let w be the cycle in which a CTRL write completes. Requests up to cycle w + 2 are judged on the old bits and requests from cycle w + 3 on the new ones. A class whose bits change so that it becomes or stops being unscheduled shows a ``room_pages`` of 0 in cycle w + 3. Pages are never taken back, so a class that holds more than 32 pool pages when its ring gets CTRL.LAUNCH, CTRL.QBV or CTRL.CBS keeps them until its frames leave (see the limits below). Set these bits on a ring whose frames have drained.
+
+Launch-time classes whose frames wait far ahead leave most of the pool to a class that streams. The table gives the pages of a streaming class whose ring is not unscheduled, for example a gated class whose gate is open. An unscheduled streaming class takes up to 8 pool pages fewer than the free pool instead of 32. With frames of the same size as the launch-time class, it then holds 48 pages (8-page frames) or 43 pages (1-page frames) next to one launch-time class, and the other rows are unchanged. A launch-time class that starts after an unscheduled class has filled gets 8 pool pages:
 
 .. list-table:: Pool pages of launch-time classes that wait far ahead
    :header-rows: 1
@@ -1408,6 +1428,8 @@ A stream of 1,996-byte frames needs 32 pages (four frames) in the store to hold 
      - 8
      - 16, about 16.0 Gb/s (line rate at 10 Gb/s)
 
+An unscheduled streaming class holds 56 pages for k = 1 and 48 for k = 2, and the pages of the table for k of 3 or more.
+
 These cases fall outside that table:
 
 - A shaped class is always held, so it keeps at most 16 pages. With 1,996-byte frames at a 1 us read latency this sustains about 16 Gb/s, and a shaper set to a higher rate cannot be reached with such frames.
@@ -1415,7 +1437,8 @@ These cases fall outside that table:
 - Pages that a class took while it was not held stay with it when it becomes held. A gated class whose gate is open and that waits only for the wire or a higher class is not held, so it can carry up to 32 pool pages into its closed interval. Two such classes can hold the whole pool for that interval, and a streaming class then has its own 8 pages (about 8.0 Gb/s at 25 Gb/s and 1 us, 5.4 Gb/s at 10 Gb/s).
 - Classes that wait only for a higher class are not held. Two lower classes with full rings can hold the whole pool when a higher class starts, which then starts on its own 8 pages and gains pool pages only as the lower classes send in the idle wire time between its frames. The start-up interval of "Transmit reads and line rate" assumes that the stream can take 32 pages, and it does not hold in this case.
 - Two open classes can take the whole pool between them (32 pool pages each), and a third class then has its own 8 pages until their frames leave. Classes that are not held send, so their pages return at line rate.
-- A class without a gate or shaper that streams alone holds up to 56 pool pages. A class that starts next to it has its own 8 pages and 8 pool pages, and gains more only as the first class sends. If the new class is higher and keeps the wire busy, that happens only in the idle wire time between its frames, as in the case of two lower classes above.
+- An unscheduled class that streams alone holds up to 56 pool pages. A class that starts next to it has its own 8 pages and 8 pool pages, and gains more only as the first class sends. If the new class is higher and keeps the wire busy, that happens only in the idle wire time between its frames, as in the case of two lower classes above, and the start-up interval of "Transmit reads and line rate" does not hold for it either.
+- An unscheduled class that holds more than 32 pool pages keeps them when its ring gets CTRL.QBV or CTRL.CBS. With its gate closed or its shaper holding it, another class then streams on its own 8 pages and 8 pool pages (about 16 Gb/s with 1,996-byte frames at 25 Gb/s and 1 us) until the class sends again.
 
 The counts change as follows, with t the cycle of the event:
 

@@ -8,7 +8,8 @@ Failing tests
 
 - ``launch_train_25g`` (``dv/known_failing.list``) posts 24 MACsec frames of FRAME_LEN 1,996 on one launch-time class, with launch times 0.70 us apart and a fixed read latency of 1 us. "Limits of the pool" in the specification allows such a train one launch about every 0.68 us, but 3 of the 24 frames complete as LATE at the list seed (``make test TEST=launch_train_25g SEED=160``), and 4 to 9 at seeds 163 to 168 on the simulator. On Verilator (``SIM=verilator make test TEST=launch_train_25g SEED=160``) the test stops at its first error, a LATE frame. The testbench places each gather buffer after a random gap of up to 63 bytes, so about every other buffer crosses a 4 KB boundary and takes 9 reads instead of 8. The reads of consecutive frames overlap in time, and the DMA issues at most 16 reads at a time. A LATE frame takes 8 to 10 reads, which cannot all be issued at once while the reads of the frames before it still hold IDs, so its last beat comes too late for the frame to reach the store before its launch position. With every buffer aligned to 256 or 2,048 bytes (``+gather_align=256``) all 24 frames complete OK at 0.70 us, and also at 0.66 us. The 0.68 us figure of the specification counts one read round trip from the admission of a frame to its last beat. Not fixed.
 - ``gcl_pool_close`` fails at seeds 171 to 175 on the simulator and at seed 171 on the Verilator build (``make test TEST=gcl_pool_close SEED=171``). Two gated classes that waited at the launch barrier of a higher class hold the whole pool while their gates are closed, and a class that streams 1,996-byte frames at a fixed read latency of 1 us meanwhile reaches 6.83 Gb/s, one frame every 2.365 us. "Limits of the pool" in the specification gives about 8.0 Gb/s from a frame life of about 2.05 us, and the test accepts down to 7.51 Gb/s. The measured period is close to that frame life plus the 126 beats (about 0.32 us) of the eight reads of a frame, which share one read data channel. Whether the specification or the design changes is not decided, so you should plan on about 6.8 Gb/s for such a stream.
-- ``gate_closed_long`` fails at seeds 172 to 175 on the simulator (``make test TEST=gate_closed_long SEED=172``). A class streams 1,996-byte frames at a fixed read latency of 1 us, and the ring of a class whose gate closes for 100 us is started with 127 frames 0.5 us after it. About 5.5 us after its TAIL write, which is past the lower bound of 3.61 us but inside the start-up interval of 8.2 us, the stream leaves 1,488 to 2,896 bytes of idle wire after its third frame, and up to 268 bytes after another, and it then runs at line rate to the end of the closed interval. Frames 1 to 139 take 35,080 to 35,214 cycles where line rate allows 34,845. The specification leaves the stream its 40 pages here, so the read IDs that the descriptor prefetches and data reads of the gated ring take during the first round trips of the stream are the likely cause. The test does not measure them. It checks the stream from 1,411 cycles after the TAIL write, so it asks more of the stream than the specification does. If you start a gated ring next to a stream, expect the stream to lose up to about one frame time once.
+- ``gate_closed_long`` fails at seeds 172 to 175 on the simulator (``make test TEST=gate_closed_long SEED=172``). A class streams 1,996-byte frames at a fixed read latency of 1 us, and the ring of a class whose gate closes for 100 us is started with 127 frames 0.5 us after it. Within about 5.5 us of its TAIL write, which is past the lower bound of 3.61 us but inside the start-up interval of 8.2 us, the stream leaves 28 to 180 bytes of idle wire after its first frame, 1,488 to 2,896 bytes after its third and, at seed 172, 268 bytes after its fourth, 1,880 to 2,948 bytes in all. It then runs at line rate to the end of the closed interval. Frames 1 to 139 take 35,080 to 35,214 cycles where line rate allows 34,845. The specification leaves the stream its 40 pages here, so the read IDs that the descriptor prefetches and data reads of the gated ring take during the first round trips of the stream are the likely cause. The test does not measure them. It checks the stream from 1,411 cycles after the TAIL write, so it asks more of the stream than the specification does. If you start a gated ring next to a stream, expect the stream to lose up to about 3,000 bytes of wire time, about one and a half of its 1,996-byte frames, in its first 6 us.
+- ``tx_one_ring_periodic_1us`` (``dv/known_failing.list``) fails at its list seed (``make test TEST=tx_one_ring_periodic_1us SEED=191``) and at seeds 194 to 196 on the simulator, and passes at seeds 190, 192, 193 and 197. It keeps ring 0 alone full with the periodic stream of 15 inline 64-byte frames and one 1,996-byte frame in three buffers at a fixed read latency of 1 us. Each failing run loses one start position of 572 to 932 bytes before a 1,996-byte frame 3,779 to 4,248 cycles after the first TAIL write, later than the 3,200-cycle start-up interval of the specification, and then keeps line rate to the end. The stream needs 15.0 of the 16 read IDs, and the wire first waits for the first long frame at about 1,950 cycles, when that frame's data comes back from its third round trip. From then on the DMA gains only about 34 cycles on the wire in each 16-frame period, while the long frame needs about 150 cycles of queued frames more than its reads take, for its drain into the page store and the release. Two changes were tried in copies of the RTL and not kept. Counting a ring as inline from reset, so that its first descriptor reads are not held to one block, moved the losses to other seeds without removing them. Starting the drain of a gathered frame into the page store before all its reads have returned cut the losses to 76 to 356 bytes at the same four seeds. It was not kept, because an inline frame of another class would then wait behind a gathered frame whose data is still in flight. If you start one unscheduled ring with such a stream at a latency of 1 us, expect it to lose one start position of up to about 1,000 bytes within its first 11 us.
 - ``throughput`` fails at seed 111 on Verilator, a seed that is run outside CI (``make test SIM=verilator TEST=throughput SEED=111``). Its random-length stream took 29,223 cycles where the start positions of its frames allow 29,213 (24.965 Gb/s), all lost in one gap of 10 cycles before the 1,923-byte frame that follows the first measured frame, 1,626 cycles after the TAIL write. The rings of the stream last carried the inline frames of the test's 64-byte phase, so they do not count as gathered rings and their descriptor prefetches are not held to 8 read IDs. At the start of the stream the prefetches of rings 0, 1 and 2 took all 16 read IDs, and the stream was limited by read IDs until about 3,000 cycles after the TAIL write, with no frame queued ahead in the page store. The specification gives every stream 3,200 cycles to reach line rate, so the test, which measures from 1,411 cycles, asks more of it than the specification does. The cause was found with a trace in a copy of the testbench that is not committed. Whether the specification or the design changes is not decided. Every frame is sent and checked, so no data is lost.
 
 Frame preemption not yet built
@@ -38,10 +39,10 @@ Limits of the design
 - The transmit DMA has 16 read IDs, so a stream that needs N reads in flight with N above 16 (see "Transmit reads and line rate" in the specification) runs at 25 Gb/s x 16 / N at most. Random frames of 64 to 1,996 bytes in 1 to 4 unaligned buffers need N = 19.0 at a fixed latency of 1 us and run at 21.0 Gb/s at most, and N = 11.9 at the random latency of 200 ns to 1 us that the block is specified for. These figures are computed from the stream layout, not measured.
 - Descriptor prefetches of gathered rings hold at most 8 read IDs (see "Transmit reads and line rate"). Aligned 256-byte frames at a fixed 1 us, which need 1.25 reads a frame, therefore deliver 26.7 Gb/s at worst over seeds 23 and 101 to 110 on both simulators on the release RTL (``make test TEST=txdma_rate_blocks_256_1us SEED=110``). This is above line rate but about 2 Gb/s below what the same test gave without the bound, in a run on earlier RTL. The hold was kept because the lower bound on the start-up interval in the specification counts one descriptor round trip for the first block of each ring.
 - A transmit stream loses start positions while the read path fills after an idle period. ``throughput`` therefore measures each stream from the first frame whose /S/ lies at least 1,411 cycles after the first TAIL write. That is the lower bound on the start-up interval in "Transmit reads and line rate" of the specification, so the test holds both of its streams to less than the 3,200 cycles that the specification allows. Within those 1,411 cycles the random-length stream lost up to 638 cycles at seed 105 on the simulator, as counted on earlier RTL by a monitor in a copy of the testbench that is not committed. No committed test measures that loss. After them ``throughput`` lost no start position at seeds 7 and 101 to 120 on the simulator and at the same seeds but 111 on Verilator, on the release RTL (``make test TEST=throughput SEED=101`` and so on, and the same with ``SIM=verilator``).
-- The page store never takes back the pages of an admitted frame, so the shares of "Page store" in the specification bound what a class takes, not what it keeps. A gated class that waits only for the wire or a higher class while its gate is open is not held, and it can carry up to 32 pool pages into its closed interval. Two such classes can hold the whole pool for that interval, and a class that streams meanwhile has its own 8 pages (about 8 Gb/s at a 1 us read latency). ``gcl_pool_close`` measures this case and finds less than that estimate (see "Failing tests").
-- A train of 1,996-byte launch-time frames keeps at most 24 pages under the timed share of the page store, which allows one launch about every 0.68 us at a 1 us read latency, so closer launch times can complete as LATE. ``launch_train_close_25g`` sends such a train 0.66 us apart at a fixed 1 us and logs the frames that complete as LATE. On the simulator it logged 15 of 24 at its list seed (``make test TEST=launch_train_close_25g SEED=161``) and 10 to 14 at seeds 163 to 168, and on Verilator 12 at the list seed.
+- The page store never takes back the pages of an admitted frame, so the shares of "Page store" in the specification bound what a class takes, not what it keeps. A gated class that waits only for the wire or a higher class while its gate is open is not held, and it can carry up to 32 pool pages into its closed interval. An unscheduled class can hold 56 pool pages, and it keeps them when its ring gets CTRL.QBV or CTRL.CBS, so the specification asks you to set those bits only on a drained ring. No test sets them on a ring with frames queued beyond 32 pool pages. Two such classes can hold the whole pool for that interval, and a class that streams meanwhile has its own 8 pages (about 8 Gb/s at a 1 us read latency). ``gcl_pool_close`` measures this case and finds less than that estimate (see "Failing tests").
+- A train of 1,996-byte launch-time frames keeps at most 24 pages under the timed share of the page store, which allows one launch about every 0.68 us at a 1 us read latency, so closer launch times can complete as LATE. ``launch_train_close_25g`` sends such a train 0.66 us apart at a fixed 1 us and logs the frames that complete as LATE. On the simulator it logged 13 of 24 at its list seed (``make test TEST=launch_train_close_25g SEED=161``) and 13 to 15 at seeds 163 to 168, and on Verilator 12 at the list seed on earlier RTL.
 - A shaped class is always held and keeps at most 16 pages, which sustain about 16 Gb/s of 1,996-byte frames at a 1 us read latency. With seven classes held, a streaming class also has 16 pages (about 16 Gb/s).
-- Classes that wait only for a higher class are not held, so two lower classes with full rings can hold the whole pool when the higher class starts, and the start-up interval does not hold then. ``pool_higher_start`` measures this case at a fixed 1 us with classes 1 and 2 full and class 6 starting. At its list seed on the simulator (``make test TEST=pool_higher_start SEED=162``) the first class 6 frame started 2,278 cycles after its TAIL write, against the lower bound of 1,411 cycles on the start-up interval. Its descriptors were back 454 cycles after the write, and its first data read was issued at 1,469 cycles, with reads of classes 1 and 2 issued in between. Class 6 sent 13.1 Gb/s in its first 20 us and 24.2 Gb/s after them. On Verilator at the list seed the first frame started at 2,697 cycles, and class 6 sent 12.3 and 23.5 Gb/s. Over seeds 163 to 168 on the simulator the first frame started 2,271 to 2,549 cycles after the TAIL write, and class 6 sent 12.3 to 13.1 Gb/s and then 23.5 to 25.0 Gb/s.
+- Classes that wait only for a higher class are not held, so two lower classes with full rings, or one lower unscheduled class, can hold the whole pool but 8 pages when the higher class starts, and the start-up interval does not hold then. ``pool_higher_start`` measures this case at a fixed 1 us with the unscheduled classes 1 and 2 full and class 6 starting. At its list seed on the simulator (``make test TEST=pool_higher_start SEED=162``) class 6 sent 12.3 Gb/s in its first 20 us and 23.5 Gb/s after them, and over seeds 163 to 168 it sent 11.4 to 13.1 Gb/s and then 23.6 to 25.0 Gb/s. On earlier RTL, with 32 records a class and 32 pool pages for every class that is not held, a trace in a copy of the testbench that is not committed found the first class 6 frame 2,278 cycles after its TAIL write at the list seed, and its first data read issued at 1,469 cycles, with reads of classes 1 and 2 issued in between.
 - The transmit DMA fills the class queues in admission and read order, not by class, so a class can have no frame at the head of its queue while its ring holds frames, and a shaped class gains no credit meanwhile. ``cbs_rate`` therefore checks each shaped class from its first release that follows its first one by 10 us or more.
 - The launch barrier keeps a frame of another class clear of a pending launch time by its end bound E (see "Release rules" in the specification), which takes every position at +1000 ppm and a lane-4 start at the end of its slot's lane-0 start. Such a frame can therefore be held back from the last start positions before a launch-time frame. For the longest frame at -1000 ppm the margin is about 2.6 ns at 25 Gb/s and 9.1 ns at 10 Gb/s, by the arithmetic of that section. No test measures the positions lost.
 - OutPktsTooLong never counts, because a frame too long for the SecY is refused earlier as DESC_ERROR.

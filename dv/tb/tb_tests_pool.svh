@@ -270,8 +270,8 @@
   // ---------------------------------------------------------------------
   // Higher class that starts while two lower classes hold the pool
   // ---------------------------------------------------------------------
-  // Classes that wait only for a higher class are not held, so classes 1 and 2 take 32 pool
-  // pages each and class 6 starts on its own 8 pages. "Limits of the pool" gives no rate and no
+  // Classes that wait only for a higher class are not held, so classes 1 and 2 take the pool
+  // between them and class 6 starts on its own 8 pages and at most 8 pool pages. "Limits of the pool" gives no rate and no
   // start-up interval for this case, so the test checks strict priority, ring order and status
   // OK for every frame, and only logs the rate of class 6.
   task automatic test_pool_higher_start();
