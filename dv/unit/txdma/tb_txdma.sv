@@ -430,9 +430,10 @@ module tb_txdma;
         end
       end
       "full_class_blocks": begin
-        // Class 7 is kept back with 32 one-page untimed frames, which the open share admits. A
-        // held class would run out of its 16 pages first, and a timed one of its pool share, and
-        // be refused rather than lack a record.
+        // Class 7 is kept back with 64 one-page untimed frames, which the share of a class
+        // without gate or shaper admits (8 own and 56 pool pages). A held class would run out of
+        // its 16 pages first, and a timed or gated one of its pool share, and be refused rather
+        // than lack a record.
         // Ring 0 streams 64-byte inline frames, timed at 112 wire bytes each.
         line_sink = 1'b1;
         ring_mask = 8'h81;
@@ -972,9 +973,10 @@ module tb_txdma;
   // ------------------------------------------------------------------
   // Line-rate sink: class queues drained in strict priority
   // ------------------------------------------------------------------
-  localparam int unsigned SINK_QUEUE_FRAMES = 32;
-  localparam int unsigned SINK_HELD_SHARE = 8;
-  localparam int unsigned SINK_OPEN_SHARE = 32;
+  localparam int unsigned SINK_QUEUE_FRAMES = 64;
+  localparam int unsigned SINK_HELD_SHARE = TXBUF_HELD_SHARE;
+  localparam int unsigned SINK_OPEN_SHARE = TXBUF_OPEN_SHARE;
+  localparam int unsigned SINK_POOL_KEEP = TXBUF_POOL_KEEP;
   localparam int unsigned WIRE_OVERHEAD = SECTAG_BYTES + SCI_BYTES + ICV_BYTES + FCS_BYTES +
       PREAMBLE_BYTES + GAP_BYTES;
   localparam int unsigned WIRE_BYTES_PER_CYCLE = 8;
@@ -1013,13 +1015,16 @@ module tb_txdma;
 
   // Admission rule of the page store on the model's own counts. A timed request of a class
   // that is not held may take pool pages up to 8, or beyond while no more than half of those
-  // that stay free.
+  // that stay free. Any other request of a class that is not held takes up to 32 when its ring
+  // has CTRL.QBV or CTRL.CBS, and otherwise up to max(32, Q + F - 8). The configuration does
+  // not change during a test, so the store's copy of it is not modelled.
   function automatic bit sink_admits(int unsigned c, int unsigned pages, bit timed);
     int pool_free = TXBUF_POOL_PAGES;
     int held_before;
     int after;
     int grant;
     int share;
+    int keep_share;
     for (int k = 0; k < NUM_CLASSES; k++) begin
       if (sink_used[k] > TXBUF_RESERVED_PAGES) pool_free -= sink_used[k] - TXBUF_RESERVED_PAGES;
     end
@@ -1031,8 +1036,11 @@ module tb_txdma;
       share = SINK_HELD_SHARE;
     end else if (timed) begin
       share = ((pool_free - grant) / 2 > SINK_HELD_SHARE) ? (pool_free - grant) / 2 : SINK_HELD_SHARE;
-    end else begin
+    end else if (cfg.qbv_enable[c] || cfg.cbs_enable[c]) begin
       share = SINK_OPEN_SHARE;
+    end else begin
+      keep_share = held_before + pool_free - int'(SINK_POOL_KEEP);
+      share = (keep_share > int'(SINK_OPEN_SHARE)) ? keep_share : SINK_OPEN_SHARE;
     end
     return (grant == 0) || ((grant <= pool_free) && (after <= share));
   endfunction
@@ -2022,6 +2030,8 @@ module tb_txdma;
     cfg.tx_clear = 1'b0;
     cfg.txr_enable = '0;
     cfg.launch_enable = '1;
+    cfg.qbv_enable = '0;
+    cfg.cbs_enable = '0;
     for (int r = 0; r < NUM_CLASSES; r++) begin
       cfg.txr_base[r] = ring_base(r);
       cfg.txr_size[r] = RING_IDX_W'(ring_size_cfg);
@@ -2034,6 +2044,10 @@ module tb_txdma;
     cfg.txc_head = '0;
     cfg.txc_coalesce = 16'(coalesce_cfg);
     repeat (10) @(posedge clk);
+
+    // A class that the sink reports held waits for its gate, so it has CTRL.QBV. Every other
+    // class has neither gate nor shaper.
+    cfg.qbv_enable = hold_open ? '0 : hold_mask;
     rst_n <= 1'b1;
     @(posedge clk);
     // Program and start in the first cycle after reset

@@ -10,16 +10,19 @@ module tb_txbuf_txsched;
   localparam int unsigned PERIOD_25G = 4;
   localparam int unsigned PERIOD_10G = 10;
   localparam int unsigned SFD_REPORT_DELAY = 1;
-  localparam int unsigned OPEN_SHARE = 32;
-  localparam int unsigned CLASS_RECORDS = 32;
+  localparam int unsigned OPEN_SHARE = TXBUF_OPEN_SHARE;
+  localparam int unsigned POOL_KEEP = TXBUF_POOL_KEEP;
+  localparam int unsigned CLASS_RECORDS = 64;
   localparam int unsigned POOL_UNIT_PAGES = 4;
+  localparam int unsigned POOL_OFFERS = CLASS_RECORDS + 16;
   localparam int unsigned READ_BEATS_CYCLES = 27;
   localparam int unsigned FREE_SLACK = 16;
-  localparam int unsigned HELD_SHARE = 8;
+  localparam int unsigned HELD_SHARE = TXBUF_HELD_SHARE;
   localparam int unsigned ROOM_MAX = 15;
   localparam int unsigned SHARE_FRAME_LEN = 1996;
   localparam int unsigned OUTCOME_UNKNOWN = 2;
   localparam int unsigned CAPABLE_CYCLES = 12;
+  localparam int unsigned GATE_MOVE_CYCLES = 1700;
   localparam realtime WORD_TIME = 2.56ns;
 
   typedef logic [95:0] flat_t;
@@ -164,6 +167,24 @@ module tb_txbuf_txsched;
   logic                      timed_last             [NUM_CLASSES];
   int                        class_peak             [NUM_CLASSES];
 
+  // Gated classes (CTRL.QBV or CTRL.CBS) on the configuration in this cycle and the two before.
+  // The store's copy follows a cycle late, and a request is judged on either value until the
+  // three agree. The copy of the first cycle after reset is not specified.
+  class_mask_t               gated_seen             [          3];
+  int                        gated_age;
+  int                        room_alternative       [NUM_CLASSES];
+  int                        window_offers;
+  int                        keep_grants            [NUM_CLASSES];
+  int                        keep_errors;
+  int                        admin_gate_cycle       [NUM_CLASSES];
+  class_mask_t               gates_last;
+  int                        gated_change_cycle     [NUM_CLASSES];
+  int                        change_grant           [NUM_CLASSES];
+  int                        change_room            [NUM_CLASSES] [4];
+
+  // CTRL.QBV bits that every change of the share cases keeps
+  class_mask_t               qbv_base;
+
   // Held bits of "Held classes": configuration terms of the last cycles and the wait outcome,
   // 0, 1 or OUTCOME_UNKNOWN where the model does not follow the verdicts
   class_mask_t               terms_seen             [          4];
@@ -221,8 +242,10 @@ module tb_txbuf_txsched;
   endfunction
 
   // Pool rule. Pages above the own 8 come from the pool. A class takes pool pages up to 8
-  // while the store's copy of its held bit is set, a timed request of a class that is not held
-  // up to max(8, floor((F - G) / 2)), and any other request up to 32.
+  // while the store's copy of its held bit is set, and a timed request of a class that is not
+  // held up to max(8, floor((F - G) / 2)). Any other request takes up to 32 on a class whose
+  // ring has CTRL.QBV or CTRL.CBS set (gated), and up to max(32, Q + F - 8) on a class without
+  // either.
   function automatic int pool_part(int used);
     return (used > int'(TXBUF_RESERVED_PAGES)) ? used - int'(TXBUF_RESERVED_PAGES) : 0;
   endfunction
@@ -236,28 +259,38 @@ module tb_txbuf_txsched;
     return int'(TXBUF_POOL_PAGES) - taken;
   endfunction
 
-  function automatic logic pool_admit(int used[NUM_CLASSES], class_mask_t held_q, int cls,
-                                      int pages, logic timed);
-    int need;
+  function automatic int pool_share(int used[NUM_CLASSES], class_mask_t held_q,
+                                    class_mask_t gated_q, int cls, int need, logic timed);
     int free_now;
-    int share;
-    need = pool_part(used[cls] + pages) - pool_part(used[cls]);
+    int keep_share;
     free_now = pool_free(used);
     if (held_q[cls]) begin
-      share = int'(HELD_SHARE);
-    end else if (timed) begin
-      share = ((free_now - need) / 2 > int'(HELD_SHARE)) ? (free_now - need) / 2 : int'(HELD_SHARE);
-    end else begin
-      share = int'(OPEN_SHARE);
+      return int'(HELD_SHARE);
     end
-    return need == 0 || (need <= free_now && pool_part(used[cls]) + need <= share);
+    if (timed) begin
+      return ((free_now - need) / 2 > int'(HELD_SHARE)) ? (free_now - need) / 2 : int'(HELD_SHARE);
+    end
+    if (gated_q[cls]) begin
+      return int'(OPEN_SHARE);
+    end
+    keep_share = pool_part(used[cls]) + free_now - int'(POOL_KEEP);
+    return (keep_share > int'(OPEN_SHARE)) ? keep_share : int'(OPEN_SHARE);
+  endfunction
+
+  function automatic logic pool_admit(int used[NUM_CLASSES], class_mask_t held_q,
+                                      class_mask_t gated_q, int cls, int pages, logic timed);
+    int need;
+    int share;
+    need  = pool_part(used[cls] + pages) - pool_part(used[cls]);
+    share = pool_share(used, held_q, gated_q, cls, need, timed);
+    return need == 0 || (need <= pool_free(used) && pool_part(used[cls]) + need <= share);
   endfunction
 
   // Largest frame the rule admits, as room_pages shows it
-  function automatic int pool_room(int used[NUM_CLASSES], class_mask_t held_q, int cls,
-                                   logic timed);
+  function automatic int pool_room(int used[NUM_CLASSES], class_mask_t held_q, class_mask_t gated_q,
+                                   int cls, logic timed);
     for (int pages = ROOM_MAX; pages > 0; pages--) begin
-      if (pool_admit(used, held_q, cls, pages, timed)) begin
+      if (pool_admit(used, held_q, gated_q, cls, pages, timed)) begin
         return pages;
       end
     end
@@ -265,16 +298,21 @@ module tb_txbuf_txsched;
   endfunction
 
   // Most pages a class reaches with frames of one size while the other classes hold still
-  function automatic int pool_limit(int used[NUM_CLASSES], class_mask_t held_q, int cls, int pages,
-                                    logic timed);
+  function automatic int pool_limit(int used[NUM_CLASSES], class_mask_t held_q,
+                                    class_mask_t gated_q, int cls, int pages, logic timed);
     int trial[NUM_CLASSES];
     trial = used;
     while (trial[cls] + pages <= int'(TXBUF_PAGES) && pool_admit(
-        trial, held_q, cls, pages, timed
+        trial, held_q, gated_q, cls, pages, timed
     )) begin
       trial[cls] += pages;
     end
     return trial[cls];
+  endfunction
+
+  // Classes whose ring has CTRL.QBV or CTRL.CBS set
+  function automatic class_mask_t gated_classes();
+    return cfg.qbv_enable | cfg.cbs_enable;
   endfunction
 
   // Wire bytes of "Wire length", gap included
@@ -428,8 +466,35 @@ module tb_txbuf_txsched;
     end
   endtask
 
+  // Shift the configuration terms of the rule
+  task automatic gated_step();
+    gated_seen[2] = gated_seen[1];
+    gated_seen[1] = gated_seen[0];
+    gated_seen[0] = gated_classes();
+    gated_age++;
+
+    // Trace the room and the first grant of a class from the cycle its bit changes
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (gated_seen[0][c] !== gated_seen[1][c]) begin
+        gated_change_cycle[c] = cycle;
+        change_grant[c] = -1;
+        for (int k = 0; k < 4; k++) begin
+          change_room[c][k] = -1;
+        end
+      end
+      if (cycle - gated_change_cycle[c] < 4) begin
+        change_room[c][cycle-gated_change_cycle[c]] = int'(page.room_pages[c]);
+      end
+      if (page.rsv_valid && page.rsv_ready && int'(page.rsv_class) == c && change_grant[c] < 0 &&
+          cycle - gated_change_cycle[c] < 8) begin
+        change_grant[c] = cycle - gated_change_cycle[c];
+      end
+    end
+  endtask
+
   // Apply the returns that count from this cycle, then judge the offer on the counts at the
-  // start of the cycle and the held bits of the cycle before
+  // start of the cycle, the held bits of the cycle before and the gated classes of the store's
+  // copy, or of the bus in this or the two cycles before while they differ
   task automatic share_check_offer();
     class_mask_t held_q;
     class_mask_t timed_changed;
@@ -470,10 +535,17 @@ module tb_txbuf_txsched;
     end
     used_before = model_used;
 
-    // Check the published room
+    // Check the published room, against the larger room of either gated value in a change
     for (int c = 0; c < NUM_CLASSES; c++) begin
       int truth;
-      truth = pool_room(model_used, held_q, c, timed_last[c]);
+      truth = 0;
+      for (int k = 0; k < 3; k++) begin
+        int one;
+        one = pool_room(model_used, held_q, gated_seen[k], c, timed_last[c]);
+        if (one > truth) begin
+          truth = one;
+        end
+      end
       if (room_known && int'(page.room_pages[c]) > truth) begin
         room_over++;
         if (room_over <= 10) begin
@@ -482,7 +554,8 @@ module tb_txbuf_txsched;
         end
         errors++;
       end
-      if (room_known && int'(page.room_pages[c]) != room_expected[c]) begin
+      if (room_known && int'(page.room_pages[c]) != room_expected[c] &&
+          int'(page.room_pages[c]) != room_alternative[c]) begin
         room_errors++;
         if (room_errors <= 10) begin
           $error("cycle %0d: class %0d shows room %0d, the model %0d", cycle, c,
@@ -499,13 +572,28 @@ module tb_txbuf_txsched;
       int   pages;
       logic timed;
       logic expected;
+      logic either;
+      logic record_free;
       cls = int'(page.rsv_class);
       pages = int'(page.rsv_pages);
       timed = page.rsv_timed;
-      expected = model_records[cls] < int'(CLASS_RECORDS) &&
-          pool_admit(model_used, held_q, cls, pages, timed);
+      record_free = model_records[cls] < int'(CLASS_RECORDS);
+      expected = record_free && pool_admit(model_used, held_q, gated_seen[0], cls, pages, timed);
+
+      // Accept the old or the new gated value while a change is in its window
+      either = expected;
+      if (gated_seen[1][cls] !== gated_seen[0][cls] || gated_seen[2][cls] !== gated_seen[0][cls]) begin
+        window_offers++;
+        for (int k = 1; k < 3; k++) begin
+          if (page.rsv_ready === (record_free && pool_admit(
+                  model_used, held_q, gated_seen[k], cls, pages, timed
+              ))) begin
+            either = page.rsv_ready;
+          end
+        end
+      end
       offers_checked++;
-      if (page.rsv_ready !== expected) begin
+      if (page.rsv_ready !== either) begin
         int   late_used  [NUM_CLASSES];
         int   early_used [NUM_CLASSES];
         logic late_rule;
@@ -516,19 +604,21 @@ module tb_txbuf_txsched;
           late_used[c] += returned_now[c];
           early_used[c] -= returned_next[c];
         end
-        late_rule  = pool_admit(late_used, held_q, cls, pages, timed);
-        early_rule = pool_admit(early_used, held_q, cls, pages, timed);
+        late_rule  = pool_admit(late_used, held_q, gated_seen[0], cls, pages, timed);
+        early_rule = pool_admit(early_used, held_q, gated_seen[0], cls, pages, timed);
         rule_errors++;
         if (rule_errors <= 20) begin
-          $error({"cycle %0d: class %0d asks %0d pages (timed %b) holding %0d, records %0d, pool ",
-                  "free %0d, held_q %b: ready %b, the rule gives %b (%b with returns a cycle ",
-                  "later, %b a cycle earlier)"}, cycle, cls, pages, timed, model_used[cls],
-                   model_records[cls], pool_free(model_used), held_q, page.rsv_ready, expected,
-                   late_rule, early_rule);
+          $error(
+              "cycle %0d: class %0d asks %0d pages (timed %b) holding %0d, records %0d, pool free %0d, held_q %b, gated %b (before %b): ready %b, the rule gives %b (%b with returns a cycle later, %b a cycle earlier)",
+              cycle, cls, pages, timed, model_used[cls], model_records[cls], pool_free(model_used),
+              held_q, gated_seen[0], gated_seen[1], page.rsv_ready, expected, late_rule,
+              early_rule);
         end
         errors++;
       end
       if (page.rsv_ready === 1'b1) begin
+        int pool_after;
+        int free_after;
         granted = 1'b1;
         grants_class[cls]++;
         if (grant_banned[cls]) begin
@@ -544,6 +634,20 @@ module tb_txbuf_txsched;
             held_grant_errors++;
             $error("cycle %0d: class %0d is held and was granted %0d pages, %0d pool pages after",
                    cycle, cls, pages, pool_part(model_used[cls] + pages));
+            errors++;
+          end
+        end
+
+        // No share passes 32 unless 8 pool pages stay free after the grant
+        pool_after = pool_part(model_used[cls] + pages);
+        free_after = pool_free(model_used) - (pool_after - pool_part(model_used[cls]));
+        if (pool_after > int'(OPEN_SHARE) && pool_after > pool_part(model_used[cls])) begin
+          keep_grants[cls]++;
+          if (free_after < int'(POOL_KEEP)) begin
+            keep_errors++;
+            $error(
+                "cycle %0d: class %0d granted %0d pages to %0d pool pages, %0d pool pages free after",
+                cycle, cls, pages, pool_after, free_after);
             errors++;
           end
         end
@@ -564,11 +668,15 @@ module tb_txbuf_txsched;
       end
     end
 
-    // Room shown in the next cycle on the timed flag of the last earlier request. It is 0 after
-    // a grant, a change of the held bit or a refusal that changes the timed flag.
+    // Room shown in the next cycle on the timed flag of the last earlier request and the store's
+    // copy of the gated classes. It is 0 after a grant, a change of the held bit, a refusal that
+    // changes the timed flag, and in the cycle after the store takes a new gated value from the
+    // configuration. Its copy of the first cycle after reset may differ from the configuration.
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      room_expected[c] = (granted || heads.held[c] !== held_last[c] || timed_changed[c]) ? 0 :
-          pool_room(used_before, held_q, c, timed_last[c]);
+      room_expected[c] = (granted || heads.held[c] !== held_last[c] || timed_changed[c] ||
+                          gated_seen[0][c] !== gated_seen[1][c]) ? 0 :
+          pool_room(used_before, held_q, gated_seen[1], c, timed_last[c]);
+      room_alternative[c] = (gated_age < 2) ? 0 : room_expected[c];
     end
     room_known = 1'b1;
     if (page.rsv_valid) begin
@@ -592,18 +700,24 @@ module tb_txbuf_txsched;
   // Held bit of every class against "Held classes". The bit of cycle t is 1 when a shaper
   // serves the class or its Qbv gate is closed, as the scheduler saw the configuration in
   // cycle t - 1, or when its wait outcome of cycle t is 1. The bench drives the configuration
-  // without the register block, so a change is accepted either way in three cycles.
+  // without the register block, so a change is accepted either way in three cycles. An admin
+  // gate of a Qbv class that moves is not followed for GATE_MOVE_CYCLES, because a gate that
+  // closes stays open for 4,096 ns and the reports trail the gate.
   task automatic held_model_step();
     class_mask_t terms;
     class_mask_t known;
     class_mask_t value;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       logic shaped;
-      shaped = cfg.cbs_enable[c] && (int'(cfg.cbs_class[0]) == c || int'(cfg.cbs_class[1]) == c);
+      shaped   = cfg.cbs_enable[c] && (int'(cfg.cbs_class[0]) == c || int'(cfg.cbs_class[1]) == c);
       terms[c] = shaped || (cfg.qbv_enable[c] && !cfg.gcl_admin_gates[c]);
+      if (cfg.gcl_admin_gates[c] !== gates_last[c]) begin
+        admin_gate_cycle[c] = cycle;
+      end
       capable_age[c] = (shaped || cfg.qbv_enable[c]) ? 0 : capable_age[c] + 1;
       head_age[c] = heads.head_valid[c] ? 0 : head_age[c] + 1;
     end
+    gates_last = cfg.gcl_admin_gates;
     for (int i = 3; i > 0; i--) begin
       terms_seen[i] = terms_seen[i-1];
     end
@@ -639,7 +753,10 @@ module tb_txbuf_txsched;
       all_terms = terms_seen[1][c] && terms_seen[2][c] && terms_seen[3][c];
       any_terms = terms_seen[1][c] || terms_seen[2][c] || terms_seen[3][c];
       known[c]  = 1'b1;
-      if (all_terms || outcome_model[c] == 1) begin
+      if (cfg.qbv_enable[c] && cycle - admin_gate_cycle[c] <= int'(GATE_MOVE_CYCLES)) begin
+        known[c] = 1'b0;
+        value[c] = 1'b0;
+      end else if (all_terms || outcome_model[c] == 1) begin
         value[c] = 1'b1;
       end else if (!any_terms && outcome_model[c] == 0) begin
         value[c] = 1'b0;
@@ -760,7 +877,10 @@ module tb_txbuf_txsched;
   endtask
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      gated_age = 0;
+    end else begin
+      gated_step();
       if (share_running) begin
         share_check_offer();
       end
@@ -997,24 +1117,13 @@ module tb_txbuf_txsched;
     check_all_free("stream");
   endtask
 
-  // Admission rule of the page store on the model's page counts. No head is held back by its
-  // shaper, gate or launch time in these tests, so every class has the open share.
-  function automatic bit pool_admits(int held[NUM_CLASSES], int cls, int pages);
-    int pool_free;
-    int held_before;
-    int after;
-    int grant;
-    pool_free = TXBUF_POOL_PAGES;
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      pool_free -= (held[c] > TXBUF_RESERVED_PAGES) ? held[c] - TXBUF_RESERVED_PAGES : 0;
-    end
-    held_before = (held[cls] > TXBUF_RESERVED_PAGES) ? held[cls] - TXBUF_RESERVED_PAGES : 0;
-    after = (held[cls] + pages > TXBUF_RESERVED_PAGES) ? held[cls] + pages - TXBUF_RESERVED_PAGES : 0;
-    grant = after - held_before;
-    return (grant == 0) || ((grant <= pool_free) && (after <= OPEN_SHARE));
+  // Admission rule on the model's page counts for the tests in which no class is held and no
+  // request is timed, with the gated classes of the configuration
+  function automatic bit pool_admits(int used[NUM_CLASSES], int cls, int pages);
+    return pool_admit(used, '0, gated_classes(), cls, pages, 1'b0);
   endfunction
 
-  // Check that no class is reported held, so that the open share of the model applies. The
+  // Check that no class is reported held, so that the model needs no held bits. The
   // pool share test holds classes on purpose and checks the bit against its own model.
   always @(posedge clk) begin
     if (rst_n && test_name != "share" && (heads.held != '0)) begin
@@ -1084,7 +1193,7 @@ module tb_txbuf_txsched;
       page.rsv_valid = 1'b1;
       page.rsv_class = CLASS_W'(cls);
       page.rsv_pages = 4'(unit);
-      for (int i = 0; i < 60; i++) begin
+      for (int i = 0; i < POOL_OFFERS; i++) begin
         settle_half();
         if (page.rsv_ready) begin
           granted++;
@@ -1164,7 +1273,8 @@ module tb_txbuf_txsched;
     logic timed;
     posted = 0;
     timed = launch && cfg.launch_enable[cls];
-    expected = pool_limit(model_used, held_must, cls, (SHARE_FRAME_LEN + 255) / 256, timed);
+    expected = pool_limit(model_used, held_must, gated_classes(), cls,
+                          (SHARE_FRAME_LEN + 255) / 256, timed);
     $display(
         "tb_txbuf_txsched: class %0d fills with %0d frames (timed %b, held %b), the rule gives it %0d pages",
         cls, total, timed, held_must[cls], expected);
@@ -1204,7 +1314,8 @@ module tb_txbuf_txsched;
   // Stream one class at line rate and check its share and the line
   task automatic share_stream(int count);
     int share_expected;
-    share_expected = pool_limit(model_used, '0, stream_class, (SHARE_FRAME_LEN + 255) / 256, 1'b0);
+    share_expected = pool_limit(model_used, '0, gated_classes(), stream_class,
+                                (SHARE_FRAME_LEN + 255) / 256, 1'b0);
     $display(
         "tb_txbuf_txsched: streaming %0d frames of %0d bytes on class %0d, the rule gives it %0d pages",
         count, SHARE_FRAME_LEN, stream_class, share_expected);
@@ -1247,7 +1358,7 @@ module tb_txbuf_txsched;
     cfg.cbs_hi_credit[0] <= '0;
     cfg.cbs_lo_credit[0] <= -32'sd8192;
     cfg.cbs_enable <= 8'h40;
-    cfg.qbv_enable <= 8'h20;
+    cfg.qbv_enable <= 8'h20 | qbv_base;
     wait_cycles(20);
     held_must = 8'h60;
     share_fill(6, 6, paced, 1'b0, '0);
@@ -1256,13 +1367,14 @@ module tb_txbuf_txsched;
 
     // Open the gate and stop shaping so that both drain
     held_must = '0;
-    cfg.qbv_enable <= '0;
+    cfg.qbv_enable <= qbv_base;
     cfg.cbs_enable <= '0;
   endtask
 
-  // A class fills to its open share with the scheduler stopped, then its closed gate holds it.
-  // A class with launch times far ahead is added before a third class streams. It is not held,
-  // and its requests are timed.
+  // A class fills to its share of 32 with the scheduler stopped, then its closed gate holds it.
+  // It has CTRL.QBV with its gate open while it fills, because a class without a gate or shaper
+  // would take the pool down to 8 free pages. A class with launch times far ahead is added
+  // before a third class streams. It is not held, and its requests are timed.
   task automatic share_open_then_held(int count);
     flat_t launch_base;
     int    launch_us;
@@ -1271,14 +1383,17 @@ module tb_txbuf_txsched;
     end
     launch_base = ahead_now + (flat_t'(launch_us) * flat_t'(1000) << 32);
     cfg.tx_enable <= 1'b0;
+    cfg.gcl_admin_gates[4] <= 1'b1;
+    wait_cycles(20);
+    cfg.qbv_enable <= 8'h10 | qbv_base;
+    wait_cycles(20);
     open_must[4] = 1'b1;
-    wait_cycles(10);
     share_fill(4, 7, 1'b0, 1'b0, '0);
 
-    // Close its gate, then start the scheduler
+    // Close its gate, which closes 4,096 ns later, then start the scheduler
     open_must[4] = 1'b0;
-    cfg.qbv_enable <= 8'h10;
-    wait_cycles(20);
+    cfg.gcl_admin_gates[4] <= 1'b0;
+    wait_cycles(GATE_MOVE_CYCLES + 20);
     cfg.tx_enable <= 1'b1;
     wait_cycles(200);
     held_must[4] = 1'b1;
@@ -1293,7 +1408,7 @@ module tb_txbuf_txsched;
     held_must = '0;
     open_must[6] = 1'b0;
     grant_banned = '0;
-    cfg.qbv_enable <= '0;
+    cfg.qbv_enable <= qbv_base;
   endtask
 
   // Two classes post frames with launch times far ahead, one after the other, then a third
@@ -1480,14 +1595,15 @@ module tb_txbuf_txsched;
     held_pool = 0;
     for (int c = NUM_CLASSES - 1; c >= 0; c--) begin
       if (held_set[c]) begin
-        trial[c] = pool_limit(trial, held_set, c, (SHARE_FRAME_LEN + 255) / 256, 1'b0);
+        trial[c] = pool_limit(trial, held_set, held_set, c, (SHARE_FRAME_LEN + 255) / 256, 1'b0);
         held_pool += pool_part(trial[c]);
       end
       expected[c] = trial[c];
     end
-    held_free   = pool_free(trial);
+    held_free = pool_free(trial);
     table_pages = held_table_pages(k);
-    stream_rule = pool_limit(trial, '0, stream_class, (SHARE_FRAME_LEN + 255) / 256, 1'b0);
+    stream_rule =
+        pool_limit(trial, '0, qbv_base, stream_class, (SHARE_FRAME_LEN + 255) / 256, 1'b0);
     $display(
         "tb_txbuf_txsched: k = %0d, held classes %b (shaped %b, gated %b), model: held pool pages %0d, free %0d, stream %0d pages",
         k, held_set, shaped, gated, held_pool, held_free, stream_rule);
@@ -1509,7 +1625,7 @@ module tb_txbuf_txsched;
       cfg.cbs_lo_credit[s]  <= -32'sd8192;
     end
     cfg.cbs_enable <= shaped;
-    cfg.qbv_enable <= gated;
+    cfg.qbv_enable <= gated | qbv_base;
     wait_cycles(20);
     held_must = held_set;
     for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -1577,7 +1693,7 @@ module tb_txbuf_txsched;
 
     // Open the gates and stop the shapers so that the held classes drain
     held_must = '0;
-    cfg.qbv_enable <= '0;
+    cfg.qbv_enable <= qbv_base;
     cfg.cbs_enable <= '0;
     while (frames_done != frames_total || lines_due.size() > 0 || share_admitted.size() > 0 ||
            share_writing) begin
@@ -1600,6 +1716,15 @@ module tb_txbuf_txsched;
     if (k_first < 1 || k_last > 7 || k_first > k_last) begin
       $fatal(1, "held classes %0d to %0d, expected 1 to 7", k_first, k_last);
     end
+
+    // Give the stream CTRL.QBV with a gate that stays open. The table gives a streaming class
+    // with the share of 32, and a class without a gate or shaper would go past it.
+    cfg.gcl_admin_gates[stream_class] <= 1'b1;
+    wait_cycles(20);
+    qbv_base[stream_class] = 1'b1;
+    cfg.qbv_enable <= qbv_base;
+    wait_cycles(20);
+    $display("tb_txbuf_txsched: class %0d streams with CTRL.QBV and its gate open", stream_class);
     for (int k = k_first; k <= k_last; k++) begin
       share_held_k(k, count, rates[k]);
     end
@@ -1609,25 +1734,389 @@ module tb_txbuf_txsched;
     end
   endtask
 
-  // Check one row of the specification's table of far-ahead launch-time classes
+  // Frame length of P pages at random, 0 for an error record
+  function automatic int keep_length(int pages);
+    int low;
+    int high;
+    if (pages == 0) begin
+      return 0;
+    end
+    low  = (pages - 1) * int'(TXBUF_PAGE_BYTES) + 1;
+    high = pages * int'(TXBUF_PAGE_BYTES);
+    if (low < 60) begin
+      low = 60;
+    end
+    if (high > int'(SHARE_FRAME_LEN)) begin
+      high = int'(SHARE_FRAME_LEN);
+    end
+    return $urandom_range(low, high);
+  endfunction
+
+  // Queue frames of P pages on a class for the DMA model. P of 0 posts error records. Launch
+  // times lie 2 us apart from launch_base.
+  task automatic keep_post(int cls, int pages, int total, logic launch, flat_t launch_base);
+    for (int i = 0; i < total; i++) begin
+      tb_frame_t entry;
+      flat_t at;
+      at = launch_base + (flat_t'(2000 * i) << 32) + flat_t'($urandom());
+      make_entry(cls, keep_length(pages), (pages == 0) ? TX_ST_DESC_ERROR : TX_ST_OK, -1, launch,
+                 at, entry);
+      share_wait[cls].push_back(entry);
+    end
+  endtask
+
+  // Wait until no grant has come for 200 cycles and every admitted frame is written
+  task automatic keep_settle();
+    int grants_before;
+    int grants_now;
+    grants_now = -1;
+    do begin
+      grants_before = grants_now;
+      wait_cycles(200);
+      grants_now = 0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        grants_now += grants_class[c];
+      end
+    end while (grants_now != grants_before);
+    wait_share_idle();
+  endtask
+
+  // Run the scheduler until every posted frame has completed and its pages are back, then stop it
+  task automatic keep_drain();
+    cfg.tx_enable <= 1'b1;
+    while (frames_done != frames_total || lines_due.size() > 0 || share_admitted.size() > 0 ||
+           share_writing || share_wait_total() > 0) begin
+      @(posedge clk);
+    end
+    wait_cycles(int'(FREE_SLACK) + 50);
+    cfg.tx_enable <= 1'b0;
+    wait_cycles(10);
+    check_held("drained");
+  endtask
+
+  function automatic int share_wait_total();
+    int total;
+    total = 0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      total += share_wait[c].size();
+    end
+    return total;
+  endfunction
+
+  // Compare the pages and waiting frames of a class with the expected values, and the pages in
+  // use with the model. A waiting count below 0 is not checked.
+  task automatic keep_expect(string where, int cls, int pages, int waiting);
+    check_held(where);
+    $display(
+        "tb_txbuf_txsched: %s: class %0d holds %0d pages (%0d pool), %0d records, %0d frames refused and waiting, pool free %0d",
+        where, cls, model_used[cls], pool_part(model_used[cls]), model_records[cls],
+        share_wait[cls].size(), pool_free(model_used));
+    if (model_used[cls] != pages || (waiting >= 0 && share_wait[cls].size() != waiting)) begin
+      $error("%s: class %0d holds %0d pages with %0d frames waiting, expected %0d and %0d", where,
+             cls, model_used[cls], share_wait[cls].size(), pages, waiting);
+      errors++;
+    end
+  endtask
+
+  // Fill a class alone with frames of P pages, with the scheduler stopped. It must stop at the
+  // pages that the specification gives and the model agrees with, and refuse two more.
+  task automatic keep_fill(string where, int cls, int pages, logic timed, int spec_pages,
+                           flat_t launch_base);
+    int model_pages;
+    int total;
+    class_mask_t gated;
+    gated = gated_classes();
+    model_pages = pool_limit(model_used, held_must, gated, cls, pages, timed);
+    total = (model_pages - model_used[cls]) / pages + 2;
+    $display(
+        "tb_txbuf_txsched: %s: class %0d (gated %b, timed %b) fills with %0d frames of %0d pages, the rule gives %0d pages and the specification %0d",
+        where, cls, gated[cls], timed, total, pages, model_pages, spec_pages);
+    if (model_pages != spec_pages) begin
+      $error("%s: the model gives class %0d %0d pages, the specification %0d", where, cls,
+             model_pages, spec_pages);
+      errors++;
+    end
+    keep_post(cls, pages, total, timed, launch_base);
+    keep_settle();
+    keep_expect(where, cls, spec_pages, 2);
+  endtask
+
+  // Keep a ring topped up with frames of random size, error records among them
+  task automatic keep_refill(int cls);
+    forever begin
+      @(posedge clk);
+      if (refill_on && share_wait[cls].size() < 4) begin
+        keep_post(cls, ($urandom_range(0, 19) == 0) ? 0 : $urandom_range(1, 8), 1, 1'b0, '0);
+      end
+    end
+  endtask
+
+  // A class without gate or shaper fills alone and keeps 8 pool pages free. A second class then
+  // gets its own 8 pages and those 8, grows as the first sends, and keeps the first at 32. Error
+  // records fill the records of a class. Random frames on three such classes follow, with the
+  // scheduler stopped now and then.
+  task automatic share_keep(int count);
+    int first;
+    int second;
+    int third;
+    int released;
+    first = 2;
+    second = 1;
+    third = 0;
+    open_must[first] = 1'b1;
+    open_must[second] = 1'b1;
+    open_must[third] = 1'b1;
+    cfg.tx_enable <= 1'b0;
+    wait_cycles(10);
+
+    // Records: 64 error records in one class, the 65th refused
+    keep_post(third, 0, CLASS_RECORDS + 1, 1'b0, '0);
+    keep_settle();
+    keep_expect("error records", third, 0, 1);
+    if (model_records[third] != int'(CLASS_RECORDS) || grants_class[third] != int'(CLASS_RECORDS) ||
+        refusals_class[third] == 0) begin
+      $error(
+          "class %0d took %0d records in %0d grants with %0d refusals, expected %0d and refusals",
+          third, model_records[third], grants_class[third], refusals_class[third], CLASS_RECORDS);
+      errors++;
+    end
+    keep_drain();
+
+    // One class alone, with 1-page frames and then with 8-page frames
+    keep_fill("1-page frames alone", first, 1, 1'b0,
+              int'(TXBUF_RESERVED_PAGES + TXBUF_POOL_PAGES - POOL_KEEP), '0);
+    keep_drain();
+    keep_fill("8-page frames alone", first, 8, 1'b0,
+              int'(TXBUF_RESERVED_PAGES + TXBUF_POOL_PAGES - POOL_KEEP), '0);
+    if (pool_free(model_used) != int'(POOL_KEEP)) begin
+      $error("%0d pool pages free after class %0d filled, expected %0d", pool_free(model_used),
+             first, POOL_KEEP);
+      errors++;
+    end
+
+    // A second class gets its own 8 pages and the 8 free pool pages, and no more while the first
+    // class keeps its frames
+    keep_post(second, 8, 6, 1'b0, '0);
+    keep_settle();
+    keep_expect("second class starts", second, 16, 4);
+    wait_cycles(2000);
+    keep_expect("second class waits", second, 16, 4);
+
+    // Let the first class send four frames. Each 8 pages it returns go to the second class up
+    // to 32 pool pages, and after that the first class regrows to 32 and no further, because the
+    // second holds 24 or more pool pages and leaves fewer than 16 free.
+    released = released_class[first];
+    $display("tb_txbuf_txsched: class %0d sends four frames", first);
+    cfg.tx_enable <= 1'b1;
+    while (released_class[first] < released + 4) begin
+      @(posedge clk);
+    end
+    cfg.tx_enable <= 1'b0;
+    while (lines_due.size() > 0) begin
+      @(posedge clk);
+    end
+    wait_cycles(int'(FREE_SLACK) + 50);
+    keep_settle();
+    keep_expect("first class sent four frames", second, 40, 1);
+    keep_expect("first class sent four frames", first, 40, 1);
+
+    // The first class leaves, and the second grows past 32 while 8 pool pages stay free
+    keep_post(second, 8, 6, 1'b0, '0);
+    keep_drain();
+    $display("tb_txbuf_txsched: class %0d peaked at %0d pages, %0d grants past 32 pool pages",
+             second, class_peak[second], keep_grants[second]);
+    if (class_peak[second] != int'(TXBUF_RESERVED_PAGES + TXBUF_POOL_PAGES - POOL_KEEP) ||
+        keep_grants[second] == 0) begin
+      $error("class %0d peaked at %0d pages with %0d grants past 32 pool pages, expected %0d",
+             second, class_peak[second], keep_grants[second],
+             TXBUF_RESERVED_PAGES + TXBUF_POOL_PAGES - POOL_KEEP);
+      errors++;
+    end
+
+    // Random frames on three classes without gate or shaper
+    $display("tb_txbuf_txsched: random frames on classes %0d, %0d and %0d until %0d releases",
+             third, second, first, count);
+    released  = released_class[first] + released_class[second] + released_class[third];
+    refill_on = 1'b1;
+    fork
+      keep_refill(first);
+      keep_refill(second);
+      keep_refill(third);
+    join_none
+    cfg.tx_enable <= 1'b1;
+    while (released_class[first] + released_class[second] + released_class[third] <
+           released + count) begin
+      wait_cycles($urandom_range(300, 3000));
+      cfg.tx_enable <= 1'b0;
+      wait_cycles($urandom_range(20, 1500));
+      cfg.tx_enable <= 1'b1;
+    end
+    refill_on = 1'b0;
+    keep_drain();
+    cfg.tx_enable <= 1'b1;
+  endtask
+
+  // Gated or shaped classes keep the share of 32, and a timed request of a class without gate or
+  // shaper keeps the timed share
+  task automatic share_keep_gated();
+    int    cls;
+    int    timed_class;
+    flat_t launch_base;
+    cls = 2;
+    timed_class = 5;
+    cfg.tx_enable <= 1'b0;
+
+    // CTRL.QBV with the gate open, so the class is not held
+    cfg.gcl_admin_gates[cls] <= 1'b1;
+    wait_cycles(20);
+    cfg.qbv_enable <= class_mask_t'(1 << cls);
+    wait_cycles(20);
+    open_must[cls] = 1'b1;
+    keep_fill("CTRL.QBV, 8-page frames", cls, 8, 1'b0,
+              int'(TXBUF_RESERVED_PAGES + TXBUF_OPEN_SHARE), '0);
+    keep_drain();
+
+    // CTRL.CBS on a class that no shaper serves, so it is not held
+    cfg.qbv_enable <= '0;
+    cfg.cbs_enable <= class_mask_t'(1 << cls);
+    wait_cycles(20);
+    $display("tb_txbuf_txsched: shapers serve classes %0d and %0d with CTRL.CBS %b",
+             cfg.cbs_class[0], cfg.cbs_class[1], cfg.cbs_enable);
+    keep_fill("CTRL.CBS, 1-page frames", cls, 1, 1'b0,
+              int'(TXBUF_RESERVED_PAGES + TXBUF_OPEN_SHARE), '0);
+    keep_drain();
+    cfg.cbs_enable <= '0;
+    cfg.gcl_admin_gates[cls] <= 1'b0;
+    wait_cycles(20);
+
+    // Timed frames of a class without gate or shaper, launch times far ahead, scheduler running
+    open_must[timed_class] = 1'b1;
+    cfg.tx_enable <= 1'b1;
+    launch_base = ahead_now + (flat_t'(40000) << 32);
+    keep_fill("timed 8-page frames", timed_class, 8, 1'b1,
+              int'(TXBUF_RESERVED_PAGES + 2 * HELD_SHARE), launch_base);
+    $display("tb_txbuf_txsched: the same frames without launch time would reach %0d pages",
+             pool_limit(model_used, '0, gated_classes(), timed_class, 8, 1'b0));
+    keep_drain();
+    cfg.tx_enable <= 1'b1;
+  endtask
+
+  // Write CTRL.QBV or CTRL.CBS of a class at the next clock edge
+  task automatic keep_ctrl_write(int cls, logic use_cbs, logic value);
+    @(posedge clk);
+    if (use_cbs) begin
+      cfg.cbs_enable[cls] <= value;
+    end else begin
+      cfg.qbv_enable[cls] <= value;
+    end
+  endtask
+
+  // A CTRL write clears the gate or shaper of a class that holds 32 pool pages with a refused
+  // frame waiting, sets it again with a frame offered around the write, and toggles it while no
+  // frame waits
+  task automatic share_keep_cfg(int rounds);
+    int cls;
+    cls = 2;
+    cfg.tx_enable <= 1'b0;
+    cfg.gcl_admin_gates[cls] <= 1'b1;
+    wait_cycles(20);
+    open_must[cls] = 1'b1;
+    for (int round = 0; round < rounds; round++) begin
+      logic use_cbs;
+      int   offset;
+      int   granted_before;
+      use_cbs = round[0];
+      keep_ctrl_write(cls, use_cbs, 1'b1);
+      wait_cycles(20);
+      $display("tb_txbuf_txsched: round %0d with CTRL.%s", round, use_cbs ? "CBS" : "QBV");
+
+      // Fill to 32 pool pages, one frame refused
+      keep_post(cls, 8, 6, 1'b0, '0);
+      keep_settle();
+      keep_expect("gated class full", cls, 40, 1);
+
+      // Clear the bit: room 0 in the cycle after the store takes it, and the waiting frame in
+      // within three cycles of the write
+      wait_cycles($urandom_range(0, 7));
+      keep_ctrl_write(cls, use_cbs, 1'b0);
+      wait_cycles(10);
+      $display(
+          "tb_txbuf_txsched: bit cleared, grant %0d cycles after the configuration shows it, room %0d %0d %0d %0d",
+          change_grant[cls], change_room[cls][0], change_room[cls][1], change_room[cls][2],
+          change_room[cls][3]);
+      if (change_grant[cls] < 0 || change_grant[cls] > 2 || change_room[cls][1] != 0) begin
+        $error(
+            "class %0d granted %0d cycles after the configuration showed the write, room %0d in the cycle after, expected 0 to 2 cycles and room 0",
+            cls, change_grant[cls], change_room[cls][1]);
+        errors++;
+      end
+      keep_settle();
+      keep_expect("bit cleared", cls, 48, 0);
+
+      // Set the bit again with a frame offered from up to 3 cycles before to 3 cycles after the
+      // write. The frame fits the share without a gate or shaper, and not that of 32.
+      offset = $urandom_range(0, 6) - 3;
+      granted_before = grants_class[cls];
+      if (offset < 0) begin
+        keep_post(cls, 8, 1, 1'b0, '0);
+        wait_cycles(-offset - 1);
+        keep_ctrl_write(cls, use_cbs, 1'b1);
+      end else begin
+        keep_ctrl_write(cls, use_cbs, 1'b1);
+        wait_cycles(offset);
+        keep_post(cls, 8, 1, 1'b0, '0);
+      end
+      keep_settle();
+      $display("tb_txbuf_txsched: bit set with a frame offered at %0d cycles, %s", offset,
+               (grants_class[cls] > granted_before) ? "granted" : "refused");
+      keep_expect("bit set", cls, (grants_class[cls] > granted_before) ? 56 : 48,
+                  (grants_class[cls] > granted_before) ? 0 : 1);
+      if (offset >= 2 && grants_class[cls] > granted_before) begin
+        $error("class %0d took a frame offered %0d cycles after its gated bit was written", cls,
+               offset);
+        errors++;
+      end
+
+      // Toggle the bit while no frame waits, then drain
+      if (share_wait[cls].size() == 0) begin
+        for (int toggle = 0; toggle < 6; toggle++) begin
+          wait_cycles($urandom_range(1, 5));
+          keep_ctrl_write(cls, use_cbs, toggle[0]);
+        end
+        wait_cycles(10);
+      end
+      keep_ctrl_write(cls, use_cbs, 1'b0);
+      keep_drain();
+    end
+    open_must[cls] = 1'b0;
+    cfg.gcl_admin_gates[cls] <= 1'b0;
+    cfg.tx_enable <= 1'b1;
+  endtask
+
+  // Check one row of the specification's table of far-ahead launch-time classes. The table gives
+  // a streaming class with a gate or shaper, and the text a streaming class without either.
   task automatic share_table_row(string row, int first_used, logic first_timed, int pages,
-                                 int first_pool, int second_pool, int stream_pages);
+                                 logic stream_gated, int first_pool, int second_pool,
+                                 int stream_pages);
     int trial[NUM_CLASSES];
     int got_first;
     int got_second;
     int got_stream;
+    class_mask_t gated;
+    gated = stream_gated ? class_mask_t'(1 << 3) : '0;
     trial = '{default: 0};
     trial[7] = first_used;
     if (first_timed) begin
-      trial[7] = pool_limit(trial, '0, 7, pages, 1'b1);
+      trial[7] = pool_limit(trial, '0, gated, 7, pages, 1'b1);
     end
     got_first  = pool_part(trial[7]);
-    trial[6]   = pool_limit(trial, '0, 6, pages, 1'b1);
+    trial[6]   = pool_limit(trial, '0, gated, 6, pages, 1'b1);
     got_second = pool_part(trial[6]);
-    got_stream = pool_limit(trial, '0, 3, pages, 1'b0);
+    got_stream = pool_limit(trial, '0, gated, 3, pages, 1'b0);
     $display(
-        "tb_txbuf_txsched: model, %s with %0d-page frames: pool pages %0d and %0d, stream %0d pages",
-        row, pages, got_first, got_second, got_stream);
+        "tb_txbuf_txsched: model, %s with %0d-page frames: pool pages %0d and %0d, stream %0d pages (%s)",
+        row, pages, got_first, got_second, got_stream,
+        stream_gated ? "gated" : "no gate or shaper");
     if (got_first != first_pool || got_second != second_pool || got_stream != stream_pages) begin
       $error(
           "model gives %0d, %0d and %0d pages for %s with %0d-page frames, the specification %0d, %0d and %0d",
@@ -1636,15 +2125,40 @@ module tb_txbuf_txsched;
     end
   endtask
 
+  // A class without a gate or shaper fills first, then a launch-time class
+  task automatic share_keep_row(int pages, int stream_pages, int timed_pool);
+    int trial[NUM_CLASSES];
+    int got_stream;
+    int got_timed;
+    trial = '{default: 0};
+    trial[3] = pool_limit(trial, '0, '0, 3, pages, 1'b0);
+    got_stream = trial[3];
+    trial[6] = pool_limit(trial, '0, '0, 6, pages, 1'b1);
+    got_timed = pool_part(trial[6]);
+    $display(
+        "tb_txbuf_txsched: model, a class without gate or shaper then a launch-time class with %0d-page frames: stream %0d pages, timed pool pages %0d",
+        pages, got_stream, got_timed);
+    if (got_stream != stream_pages || got_timed != timed_pool) begin
+      $error(
+          "model gives a stream of %0d pages and %0d timed pool pages with %0d-page frames, the specification %0d and %0d",
+          got_stream, got_timed, pages, stream_pages, timed_pool);
+      errors++;
+    end
+  endtask
+
   // Check the model against the specification's table before the run. Class 6 fills last and is
   // the only timed class in the first row, so class 7 is left empty there.
   task automatic share_table_check();
-    share_table_row("one launch-time class", 0, 1'b0, 8, 0, 16, 40);
-    share_table_row("one launch-time class", 0, 1'b0, 1, 0, 21, 40);
-    share_table_row("two launch-time classes", 0, 1'b1, 8, 16, 16, 40);
-    share_table_row("two launch-time classes", 0, 1'b1, 1, 21, 14, 37);
-    share_table_row("a full class and a launch-time class", 40, 1'b0, 8, 32, 8, 32);
-    share_table_row("a full class and a launch-time class", 40, 1'b0, 1, 32, 10, 30);
+    share_table_row("one launch-time class", 0, 1'b0, 8, 1'b1, 0, 16, 40);
+    share_table_row("one launch-time class", 0, 1'b0, 1, 1'b1, 0, 21, 40);
+    share_table_row("two launch-time classes", 0, 1'b1, 8, 1'b1, 16, 16, 40);
+    share_table_row("two launch-time classes", 0, 1'b1, 1, 1'b1, 21, 14, 37);
+    share_table_row("a full class and a launch-time class", 40, 1'b0, 8, 1'b1, 32, 8, 32);
+    share_table_row("a full class and a launch-time class", 40, 1'b0, 1, 1'b1, 32, 10, 30);
+    share_table_row("one launch-time class", 0, 1'b0, 8, 1'b0, 0, 16, 48);
+    share_table_row("one launch-time class", 0, 1'b0, 1, 1'b0, 0, 21, 43);
+    share_keep_row(8, 64, 8);
+    share_keep_row(1, 64, 8);
   endtask
 
   task automatic run_share(int count);
@@ -1683,6 +2197,9 @@ module tb_txbuf_txsched;
       "two_timed": share_two_timed(count);
       "held_gap": share_held_gap(count);
       "held_share": share_held_share(count);
+      "keep": share_keep(count);
+      "keep_gated": share_keep_gated();
+      "keep_cfg": share_keep_cfg(count);
       default: $fatal(1, "unknown pool share case %s", scenario);
     endcase
 
@@ -1706,6 +2223,10 @@ module tb_txbuf_txsched;
         held_model_checked[0], held_model_checked[1], held_model_checked[2], held_model_checked[3],
         held_model_checked[4], held_model_checked[5], held_model_checked[6], held_model_checked[7],
         held_model_errors, held_grant_errors);
+    $display(
+        "tb_txbuf_txsched: grants past 32 pool pages of classes 0 to 7: %0d %0d %0d %0d %0d %0d %0d %0d, %0d with fewer than 8 pool pages free after, %0d offers in a CTRL window",
+        keep_grants[0], keep_grants[1], keep_grants[2], keep_grants[3], keep_grants[4],
+        keep_grants[5], keep_grants[6], keep_grants[7], keep_errors, window_offers);
     $display("tb_txbuf_txsched: pages in use outside the model's range in %0d cycles",
              level_errors);
     $display("tb_txbuf_txsched: line idle %0d cycles while class %0d had frames posted",
@@ -1847,10 +2368,26 @@ module tb_txbuf_txsched;
       decided_class[c] = 0;
       released_class[c] = 0;
       last_release_class[c] = 0;
+      keep_grants[c] = 0;
+      room_alternative[c] = 0;
+      gated_change_cycle[c] = -100;
+      change_grant[c] = -1;
+      for (int k = 0; k < 4; k++) begin
+        change_room[c][k] = -1;
+      end
+      admin_gate_cycle[c] = -int'(GATE_MOVE_CYCLES) - 1;
     end
     for (int i = 0; i < 4; i++) begin
       terms_seen[i] = '0;
     end
+    for (int i = 0; i < 3; i++) begin
+      gated_seen[i] = '0;
+    end
+    window_offers = 0;
+    gated_age = 0;
+    keep_errors = 0;
+    gates_last = '0;
+    qbv_base = '0;
     held_known_q = '0;
     held_value_q = '0;
     held_known_qq = '0;
