@@ -149,15 +149,23 @@ module ul_txbuf_pages
   // keep the timed flag of each class's last request for its published room
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      held_q        <= '0;
-      unscheduled_q <= '0;
-      timed_last    <= '0;
+      held_q     <= '0;
+      timed_last <= '0;
     end else begin
-      held_q        <= held;
-      unscheduled_q <= unscheduled;
+      held_q <= held;
       if (rsv_valid) begin
         timed_last[rsv_class] <= rsv_timed;
       end
+    end
+  end
+
+  // Follow the configuration through a TX soft reset, which leaves it as it is. Every class is
+  // unscheduled with the CTRL reset values.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unscheduled_q <= '1;
+    end else begin
+      unscheduled_q <= unscheduled;
     end
   end
 

@@ -102,7 +102,7 @@ module ul_txbuf_chk
     grant_held_q <= held[rsv_class];
     held_q <= held;
     held_in_q <= held_in;
-    unscheduled <= (rst_n && !clear) ? unscheduled_in : '0;
+    unscheduled <= rst_n ? unscheduled_in : '1;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       used_q[c] <= used[c];
     end
