@@ -50,39 +50,45 @@ module ul_rxdma_place
   localparam int unsigned LINE_SHIFT = $clog2(LINE_BYTES);
 
   // Steered record
-  logic                     steer_valid;
+  logic                      steer_valid;
   // PCP is used before the register
   /* verilator lint_off UNUSEDSIGNAL */
-  rx_rec_t                  steer_rec;
+  rx_rec_t                   steer_rec;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic    [ RX_RING_W-1:0] steer_ring;
-  logic    [LINE_CNT_W-1:0] steer_lines;
-  logic    [ BUF_OFF_W-1:0] steer_span;
-  logic                     steer_take;
+  logic    [  RX_RING_W-1:0] steer_ring;
+  logic    [ LINE_CNT_W-1:0] steer_lines;
+  logic    [  BUF_OFF_W-1:0] steer_span;
+  logic                      steer_take;
 
   // Per-ring buffer state
-  logic    [  RX_RINGS-1:0] cur_valid;
-  logic    [AXI_ADDR_W-1:0] cur_addr     [RX_RINGS];
-  logic    [ BUF_OFF_W-1:0] cur_length   [RX_RINGS];
-  logic    [ BUF_OFF_W-1:0] cur_offset   [RX_RINGS];
-  logic    [RING_IDX_W-1:0] cur_index    [RX_RINGS];
-  logic    [     SEQ_W-1:0] tail         [RX_RINGS];
-  logic    [          31:0] drop_count   [RX_RINGS];
-  logic    [RXBUF_LINE_W:0] free_ptr;
+  logic    [   RX_RINGS-1:0] cur_valid;
+  logic    [LINE_ADDR_W-1:0] cur_line      [RX_RINGS];
+  logic    [  BUF_OFF_W-1:0] cur_length    [RX_RINGS];
+  logic    [  BUF_OFF_W-1:0] cur_offset    [RX_RINGS];
+  logic    [ RING_IDX_W-1:0] cur_index     [RX_RINGS];
+  logic    [      SEQ_W-1:0] tail          [RX_RINGS];
+  logic    [           31:0] drop_count    [RX_RINGS];
+  logic    [ RXBUF_LINE_W:0] free_ptr;
 
-  action_e                  action;
-  logic                     acted;
-  logic    [ BUF_OFF_W-1:0] frame_length;
-  logic    [ BUF_OFF_W-1:0] new_length;
-  logic                     fits_current;
-  logic                     fits_new;
-  logic                     pend_room;
-  logic    [ RX_RING_W-1:0] ring;
-  logic    [RXBUF_LINE_W:0] start_full;
-  logic    [RXBUF_LINE_W:0] free_end;
-  logic    [AXI_ADDR_W-1:0] place_addr;
-  logic    [ BUF_OFF_W-1:0] place_offset;
-  logic    [RING_IDX_W-1:0] place_index;
+  action_e                   ring_action   [RX_RINGS];
+  logic    [   RX_RINGS-1:0] ring_current;
+  action_e                   action;
+  logic                      acted;
+  logic    [  BUF_OFF_W-1:0] frame_length;
+  logic    [  BUF_OFF_W-1:0] new_length;
+  logic    [  RX_RING_W-1:0] ring;
+  logic    [ RXBUF_LINE_W:0] start_full;
+  logic    [ RXBUF_LINE_W:0] free_end;
+  logic    [LINE_ADDR_W-1:0] desc_line;
+  logic    [LINE_ADDR_W-1:0] span_lines;
+  logic    [LINE_ADDR_W-1:0] cur_next_line;
+  logic    [LINE_ADDR_W-1:0] new_next_line;
+  logic    [LINE_ADDR_W-1:0] place_line;
+  // A placed frame starts below 64 KB, within the 16-bit completion offset
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    [  BUF_OFF_W-1:0] place_offset;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic    [ RING_IDX_W-1:0] place_index;
 
   assign pend_tail = tail;
   assign drops     = drop_count;
@@ -123,40 +129,55 @@ module ul_rxdma_place
     end
   end
 
-  // Decide placement against the ring's buffers
+  // Decide every ring's action in parallel and take the steered ring's, so that no compare
+  // waits for the ring mux
   assign ring = steer_ring;
   assign frame_length = BUF_OFF_W'(steer_rec.length);
-  assign new_length = (desc[ring].length[31:BUF_OFF_W-1] != '0) ? BUF_OFF_W'(1 << (BUF_OFF_W - 1)) :
-      desc[ring].length[BUF_OFF_W-1:0];
-  assign fits_current = cur_valid[ring] && (cur_offset[ring] <= cur_length[ring]) &&
-      (frame_length <= cur_length[ring] - cur_offset[ring]);
-  assign fits_new = (frame_length <= new_length);
-  assign pend_room = (SEQ_W'(tail[ring] - pend_head[ring]) != SEQ_W'(PEND_DEPTH));
+
+  always_comb begin
+    for (int r = 0; r < RX_RINGS; r++) begin
+      logic [BUF_OFF_W-1:0] desc_length;
+      logic                 fits_current;
+      logic                 fits_new;
+      logic                 pend_room;
+
+      desc_length = (desc[r].length[31:BUF_OFF_W-1] != '0) ? BUF_OFF_W'(1 << (BUF_OFF_W - 1)) :
+          desc[r].length[BUF_OFF_W-1:0];
+      fits_current = cur_valid[r] && (cur_offset[r] <= cur_length[r]) &&
+          (frame_length <= cur_length[r] - cur_offset[r]);
+      fits_new = (frame_length <= desc_length);
+      pend_room = (SEQ_W'(tail[r] - pend_head[r]) != SEQ_W'(PEND_DEPTH));
+
+      ring_current[r] = fits_current;
+      if (!ring_enable[r]) begin
+        ring_action[r] = ACT_DROP;
+      end else if (fits_current) begin
+        ring_action[r] = pend_room ? ACT_CURRENT : ACT_WAIT;
+      end else if (cur_valid[r] && (cur_offset[r] == '0)) begin
+        ring_action[r] = ACT_DROP;
+      end else if (desc_valid[r]) begin
+        if (!fits_new) begin
+          ring_action[r] = ACT_NEW_DROP;
+        end else begin
+          ring_action[r] = pend_room ? ACT_NEW : ACT_WAIT;
+        end
+      end else if (fetching[r]) begin
+        ring_action[r] = ACT_WAIT;
+      end else begin
+        ring_action[r] = ACT_DROP;
+      end
+    end
+  end
 
   always_comb begin
     action = ACT_WAIT;
     if (steer_valid && run) begin
-      if (steer_rec.discard) begin
-        action = ACT_SKIP;
-      end else if (!ring_enable[ring]) begin
-        action = ACT_DROP;
-      end else if (fits_current) begin
-        action = pend_room ? ACT_CURRENT : ACT_WAIT;
-      end else if (cur_valid[ring] && (cur_offset[ring] == '0)) begin
-        action = ACT_DROP;
-      end else if (desc_valid[ring]) begin
-        if (!fits_new) begin
-          action = ACT_NEW_DROP;
-        end else begin
-          action = pend_room ? ACT_NEW : ACT_WAIT;
-        end
-      end else if (fetching[ring]) begin
-        action = ACT_WAIT;
-      end else begin
-        action = ACT_DROP;
-      end
+      action = steer_rec.discard ? ACT_SKIP : ring_action[ring];
     end
   end
+
+  assign new_length = (desc[ring].length[31:BUF_OFF_W-1] != '0) ? BUF_OFF_W'(1 << (BUF_OFF_W - 1)) :
+      desc[ring].length[BUF_OFF_W-1:0];
 
   assign acted = (action != ACT_WAIT) && job_ready;
   assign steer_take = acted;
@@ -169,17 +190,25 @@ module ul_rxdma_place
   };
   assign free_end = start_full + (RXBUF_LINE_W + 1)'(steer_lines);
 
+  // Select the buffer by the fit alone, because a frame that is not placed reads neither
   always_comb begin
-    if (action == ACT_NEW) begin
-      place_addr   = desc[ring].addr;
+    if (!ring_current[ring]) begin
+      place_line   = desc_line;
       place_offset = '0;
       place_index  = desc[ring].index;
     end else begin
-      place_addr   = cur_addr[ring];
+      place_line   = cur_line[ring];
       place_offset = cur_offset[ring];
       place_index  = cur_index[ring];
     end
   end
+
+  // Keep each buffer's next line address, so the reader loads it without an add after the
+  // placement decision. Slots are whole lines, so the low address bits never carry.
+  assign desc_line     = desc[ring].addr[AXI_ADDR_W-1:LINE_SHIFT];
+  assign span_lines    = LINE_ADDR_W'(steer_span[BUF_OFF_W-1:LINE_SHIFT]);
+  assign cur_next_line = cur_line[ring] + span_lines;
+  assign new_next_line = desc_line + span_lines;
 
   always_comb begin
     for (int r = 0; r < RX_RINGS; r++) begin
@@ -226,9 +255,17 @@ module ul_rxdma_place
 
   always_ff @(posedge clk) begin
     if (acted && ((action == ACT_NEW) || (action == ACT_NEW_DROP))) begin
-      cur_addr[ring]   <= desc[ring].addr;
       cur_length[ring] <= new_length;
       cur_index[ring]  <= desc[ring].index;
+    end
+    if (acted) begin
+      case (action)
+        ACT_CURRENT:  cur_line[ring] <= cur_next_line;
+        ACT_NEW:      cur_line[ring] <= new_next_line;
+        ACT_NEW_DROP: cur_line[ring] <= desc_line;
+        default: begin
+        end
+      endcase
     end
   end
 
@@ -248,8 +285,7 @@ module ul_rxdma_place
     job.skip       = (action != ACT_CURRENT) && (action != ACT_NEW);
     job.ring       = ring;
     job.seq        = tail[ring];
-    job.buf_addr   = place_addr;
-    job.offset     = place_offset;
+    job.line_addr  = place_line;
     job.length     = steer_rec.length;
     job.lines      = steer_lines;
     job.start_line = steer_rec.start_line;

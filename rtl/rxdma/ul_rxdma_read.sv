@@ -62,10 +62,9 @@ module ul_rxdma_read
   logic                       skip_issue;
   logic                       last_line;
   logic                       finishing;
-  // Reads are issued against credits, and frames start on 64-byte boundaries
+  // Reads are issued against credits
   /* verilator lint_off UNUSEDSIGNAL */
   logic                       fifo_in_ready;
-  logic    [  AXI_ADDR_W-1:0] start_addr;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Issue one line a cycle while the line FIFO has room
@@ -77,7 +76,6 @@ module ul_rxdma_read
   assign last_line  = (lines_left == LINE_CNT_W'(1));
   assign finishing  = skip_issue || (line_issue && last_line);
   assign job_ready  = !active || finishing;
-  assign start_addr = job.buf_addr + AXI_ADDR_W'(job.offset);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -87,12 +85,14 @@ module ul_rxdma_read
     end
   end
 
+  // Load the job whenever the reader is free, valid or not, to keep the placement decision off
+  // the load enables. Nothing reads these fields while the reader is idle.
   always_ff @(posedge clk) begin
-    if (job_valid && job_ready) begin
+    if (job_ready) begin
       skip       <= job.skip || (job.lines == '0);
       ring       <= job.ring;
       seq        <= job.seq;
-      line_addr  <= start_addr[AXI_ADDR_W-1:5];
+      line_addr  <= job.line_addr;
       line       <= job.start_line;
       lines_left <= job.lines;
       bytes_left <= job.length;
