@@ -74,6 +74,8 @@ module ul_txdma_ring
   logic [    RING_QUEUE_W-1:0] queue_wr         [NUM_CLASSES];
   logic [    RING_QUEUE_W-1:0] queue_rd         [NUM_CLASSES];
   logic [   QUEUE_COUNT_W-1:0] queue_count      [NUM_CLASSES];
+  logic [      PF_BLOCK_W-1:0] head_block       [NUM_CLASSES];
+  logic [PF_ENTRY_COUNT_W-1:0] head_entries     [NUM_CLASSES];
 
   // Block state
   logic [       PF_BLOCKS-1:0] block_free;
@@ -262,7 +264,7 @@ module ul_txdma_ring
   // Entry view for the parser
   always_comb begin
     for (int r = 0; r < NUM_CLASSES; r++) begin
-      entry_block[r] = queue[r][queue_rd[r]];
+      entry_block[r] = head_block[r];
       entry_slot[r]  = head_slot[r];
       entry_ready[r] = !ring_empty[r] && block_filled[entry_block[r]];
       entry_error[r] = entry_failed[entry_block[r]][head_slot[r]];
@@ -320,8 +322,8 @@ module ul_txdma_ring
     end
   end
 
-  assign pop_block = entry_block[pop_ring];
-  assign pop_last  = ({1'b0, head_slot[pop_ring]} + 1'b1) == block_entries[pop_block];
+  assign pop_block = head_block[pop_ring];
+  assign pop_last  = ({1'b0, head_slot[pop_ring]} + 1'b1) == head_entries[pop_ring];
 
   // Advance fetch and consume pointers
   always_ff @(posedge clk) begin
@@ -361,6 +363,34 @@ module ul_txdma_ring
           queue_count[r] <= queue_count[r] + 1'b1;
         end else if (remove && !add) begin
           queue_count[r] <= queue_count[r] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Keep each ring's head block and its entry count in registers, so that no pop reads the
+  // queue through the head pointer. A block becomes the head when it is added to a ring that
+  // is empty after this cycle's pop, or when the pop moves on to it.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      for (int r = 0; r < NUM_CLASSES; r++) begin
+        head_block[r]   <= '0;
+        head_entries[r] <= '0;
+      end
+    end else begin
+      for (int r = 0; r < NUM_CLASSES; r++) begin
+        logic                    add;
+        logic                    remove;
+        logic [RING_QUEUE_W-1:0] next_rd;
+        add = issue && (select_ring == CLASS_W'(r));
+        remove = pop_valid && pop_last && (pop_ring == CLASS_W'(r));
+        next_rd = queue_rd[r] + 1'b1;
+        if (add && (queue_count[r] == QUEUE_COUNT_W'(remove))) begin
+          head_block[r]   <= alloc_block;
+          head_entries[r] <= pf_entries;
+        end else if (remove) begin
+          head_block[r]   <= queue[r][next_rd];
+          head_entries[r] <= block_entries[queue[r][next_rd]];
         end
       end
     end
