@@ -99,6 +99,7 @@ module tb_txdma;
   int unsigned             blocks_max;
   bit                      hold_open;
   int unsigned             launch_pct;
+  logic            [  7:0] launch_rings;
   int unsigned             sink_sci_bytes;
   bit                      directed;
 
@@ -233,6 +234,7 @@ module tb_txdma;
     blocks_max = 7;
     hold_open = 1'b0;
     launch_pct = 40;
+    launch_rings = '1;
     sink_sci_bytes = SCI_BYTES;
     directed = 1'b0;
     pool_full = 1'b0;
@@ -430,10 +432,10 @@ module tb_txdma;
         end
       end
       "full_class_blocks": begin
-        // Class 7 is kept back with 64 one-page untimed frames, which the share of a class
-        // without gate or shaper admits (8 own and 56 pool pages). A held class would run out of
-        // its 16 pages first, and a timed or gated one of its pool share, and be refused rather
-        // than lack a record.
+        // Class 7 is kept back with 64 one-page untimed frames, which the share of an
+        // unscheduled class admits (8 own and 56 pool pages). A held class would run out of its
+        // 16 pages first, and a timed one or one with CTRL.LAUNCH, CTRL.QBV or CTRL.CBS of its
+        // pool share, and be refused rather than lack a record. No ring has CTRL.LAUNCH.
         // Ring 0 streams 64-byte inline frames, timed at 112 wire bytes each.
         line_sink = 1'b1;
         ring_mask = 8'h81;
@@ -455,6 +457,7 @@ module tb_txdma;
         hold_until = frame_total;
         sink_sci_bytes = 0;
         launch_pct = 0;
+        launch_rings = '0;
       end
       "deferred_disable", "deferred_errors": begin
         directed  = 1'b1;
@@ -1016,8 +1019,8 @@ module tb_txdma;
   // Admission rule of the page store on the model's own counts. A timed request of a class
   // that is not held may take pool pages up to 8, or beyond while no more than half of those
   // that stay free. Any other request of a class that is not held takes up to 32 when its ring
-  // has CTRL.QBV or CTRL.CBS, and otherwise up to max(32, Q + F - 8). The configuration does
-  // not change during a test, so the store's copy of it is not modelled.
+  // has CTRL.LAUNCH, CTRL.QBV or CTRL.CBS, and otherwise up to max(32, Q + F - 8). The
+  // configuration does not change during a test, so the store's copy of it is not modelled.
   function automatic bit sink_admits(int unsigned c, int unsigned pages, bit timed);
     int pool_free = TXBUF_POOL_PAGES;
     int held_before;
@@ -1036,7 +1039,7 @@ module tb_txdma;
       share = SINK_HELD_SHARE;
     end else if (timed) begin
       share = ((pool_free - grant) / 2 > SINK_HELD_SHARE) ? (pool_free - grant) / 2 : SINK_HELD_SHARE;
-    end else if (cfg.qbv_enable[c] || cfg.cbs_enable[c]) begin
+    end else if (cfg.launch_enable[c] || cfg.qbv_enable[c] || cfg.cbs_enable[c]) begin
       share = SINK_OPEN_SHARE;
     end else begin
       keep_share = held_before + pool_free - int'(SINK_POOL_KEEP);
@@ -1461,7 +1464,7 @@ module tb_txdma;
     end else begin
       exp.rsv_pages = (desc.frame_len + TXBUF_PAGE_BYTES - 1) / TXBUF_PAGE_BYTES;
     end
-    exp.rsv_timed = desc.flags[TXD_FLAG_LAUNCH] && !desc_fail;
+    exp.rsv_timed = desc.flags[TXD_FLAG_LAUNCH] && cfg.launch_enable[ring] && !desc_fail;
 
     // Entries this descriptor takes
     if (desc.flags[TXD_FLAG_INLINE] && (desc.num_buffers == 0) && !desc_fail) begin
@@ -2029,7 +2032,7 @@ module tb_txdma;
     cfg.tx_stop = 1'b0;
     cfg.tx_clear = 1'b0;
     cfg.txr_enable = '0;
-    cfg.launch_enable = '1;
+    cfg.launch_enable = '0;
     cfg.qbv_enable = '0;
     cfg.cbs_enable = '0;
     for (int r = 0; r < NUM_CLASSES; r++) begin
@@ -2045,8 +2048,9 @@ module tb_txdma;
     cfg.txc_coalesce = 16'(coalesce_cfg);
     repeat (10) @(posedge clk);
 
-    // A class that the sink reports held waits for its gate, so it has CTRL.QBV. Every other
-    // class has neither gate nor shaper.
+    // Every ring has CTRL.LAUNCH unless the test clears it. A class that the sink reports held
+    // waits for its gate, so it has CTRL.QBV, and every other class has neither gate nor shaper.
+    cfg.launch_enable = launch_rings;
     cfg.qbv_enable = hold_open ? '0 : hold_mask;
     rst_n <= 1'b1;
     @(posedge clk);

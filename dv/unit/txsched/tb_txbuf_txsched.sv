@@ -131,6 +131,9 @@ module tb_txbuf_txsched;
   tb_frame_t                 share_wait             [NUM_CLASSES] [$];
   tb_admitted_t              share_admitted         [          $];
   logic                      share_writing;
+  logic                      share_hold;
+  int                        clear_cycle;
+  int                        clear_grant;
   int                        share_next_class;
   int                        stream_class;
   int                        stream_unreleased;
@@ -156,29 +159,30 @@ module tb_txbuf_txsched;
   class_mask_t               open_must;
   class_mask_t               grant_banned;
   int                        room_expected          [NUM_CLASSES];
+  int                        room_alternative       [NUM_CLASSES];
   logic                      room_known;
   int                        grants_class           [NUM_CLASSES];
   int                        refusals_class         [NUM_CLASSES];
   int                        rule_errors;
   int                        room_errors;
+  int                        clear_room_errors;
   int                        room_over;
   int                        held_errors;
   int                        stream_idle_cycles;
   logic                      timed_last             [NUM_CLASSES];
   int                        class_peak             [NUM_CLASSES];
 
-  // Gated classes (CTRL.QBV or CTRL.CBS) on the configuration in this cycle and the two before.
-  // The store's copy follows a cycle late, and a request is judged on either value until the
-  // three agree. The copy of the first cycle after reset is not specified.
-  class_mask_t               gated_seen             [          3];
-  int                        gated_age;
-  int                        room_alternative       [NUM_CLASSES];
+  // Scheduled classes (CTRL.LAUNCH, CTRL.QBV or CTRL.CBS) on the configuration in this cycle and
+  // the two before. The store's copy follows a cycle late, and a request is judged on either
+  // value until the three agree. The copy starts at the CTRL reset values, which the bench
+  // drives through the hard reset, and a TX soft reset leaves it alone.
+  class_mask_t               scheduled_seen         [          3];
   int                        window_offers;
   int                        keep_grants            [NUM_CLASSES];
   int                        keep_errors;
   int                        admin_gate_cycle       [NUM_CLASSES];
   class_mask_t               gates_last;
-  int                        gated_change_cycle     [NUM_CLASSES];
+  int                        scheduled_change_cycle [NUM_CLASSES];
   int                        change_grant           [NUM_CLASSES];
   int                        change_room            [NUM_CLASSES] [4];
 
@@ -244,8 +248,8 @@ module tb_txbuf_txsched;
   // Pool rule. Pages above the own 8 come from the pool. A class takes pool pages up to 8
   // while the store's copy of its held bit is set, and a timed request of a class that is not
   // held up to max(8, floor((F - G) / 2)). Any other request takes up to 32 on a class whose
-  // ring has CTRL.QBV or CTRL.CBS set (gated), and up to max(32, Q + F - 8) on a class without
-  // either.
+  // ring has CTRL.LAUNCH, CTRL.QBV or CTRL.CBS set (scheduled), and up to max(32, Q + F - 8) on
+  // an unscheduled class.
   function automatic int pool_part(int used);
     return (used > int'(TXBUF_RESERVED_PAGES)) ? used - int'(TXBUF_RESERVED_PAGES) : 0;
   endfunction
@@ -260,7 +264,7 @@ module tb_txbuf_txsched;
   endfunction
 
   function automatic int pool_share(int used[NUM_CLASSES], class_mask_t held_q,
-                                    class_mask_t gated_q, int cls, int need, logic timed);
+                                    class_mask_t scheduled_q, int cls, int need, logic timed);
     int free_now;
     int keep_share;
     free_now = pool_free(used);
@@ -270,7 +274,7 @@ module tb_txbuf_txsched;
     if (timed) begin
       return ((free_now - need) / 2 > int'(HELD_SHARE)) ? (free_now - need) / 2 : int'(HELD_SHARE);
     end
-    if (gated_q[cls]) begin
+    if (scheduled_q[cls]) begin
       return int'(OPEN_SHARE);
     end
     keep_share = pool_part(used[cls]) + free_now - int'(POOL_KEEP);
@@ -278,19 +282,19 @@ module tb_txbuf_txsched;
   endfunction
 
   function automatic logic pool_admit(int used[NUM_CLASSES], class_mask_t held_q,
-                                      class_mask_t gated_q, int cls, int pages, logic timed);
+                                      class_mask_t scheduled_q, int cls, int pages, logic timed);
     int need;
     int share;
     need  = pool_part(used[cls] + pages) - pool_part(used[cls]);
-    share = pool_share(used, held_q, gated_q, cls, need, timed);
+    share = pool_share(used, held_q, scheduled_q, cls, need, timed);
     return need == 0 || (need <= pool_free(used) && pool_part(used[cls]) + need <= share);
   endfunction
 
   // Largest frame the rule admits, as room_pages shows it
-  function automatic int pool_room(int used[NUM_CLASSES], class_mask_t held_q, class_mask_t gated_q,
-                                   int cls, logic timed);
+  function automatic int pool_room(int used[NUM_CLASSES], class_mask_t held_q,
+                                   class_mask_t scheduled_q, int cls, logic timed);
     for (int pages = ROOM_MAX; pages > 0; pages--) begin
-      if (pool_admit(used, held_q, gated_q, cls, pages, timed)) begin
+      if (pool_admit(used, held_q, scheduled_q, cls, pages, timed)) begin
         return pages;
       end
     end
@@ -299,20 +303,20 @@ module tb_txbuf_txsched;
 
   // Most pages a class reaches with frames of one size while the other classes hold still
   function automatic int pool_limit(int used[NUM_CLASSES], class_mask_t held_q,
-                                    class_mask_t gated_q, int cls, int pages, logic timed);
+                                    class_mask_t scheduled_q, int cls, int pages, logic timed);
     int trial[NUM_CLASSES];
     trial = used;
     while (trial[cls] + pages <= int'(TXBUF_PAGES) && pool_admit(
-        trial, held_q, gated_q, cls, pages, timed
+        trial, held_q, scheduled_q, cls, pages, timed
     )) begin
       trial[cls] += pages;
     end
     return trial[cls];
   endfunction
 
-  // Classes whose ring has CTRL.QBV or CTRL.CBS set
-  function automatic class_mask_t gated_classes();
-    return cfg.qbv_enable | cfg.cbs_enable;
+  // Classes whose ring has CTRL.LAUNCH, CTRL.QBV or CTRL.CBS set
+  function automatic class_mask_t scheduled_classes();
+    return cfg.launch_enable | cfg.qbv_enable | cfg.cbs_enable;
   endfunction
 
   // Wire bytes of "Wire length", gap included
@@ -467,34 +471,33 @@ module tb_txbuf_txsched;
   endtask
 
   // Shift the configuration terms of the rule
-  task automatic gated_step();
-    gated_seen[2] = gated_seen[1];
-    gated_seen[1] = gated_seen[0];
-    gated_seen[0] = gated_classes();
-    gated_age++;
+  task automatic scheduled_step();
+    scheduled_seen[2] = scheduled_seen[1];
+    scheduled_seen[1] = scheduled_seen[0];
+    scheduled_seen[0] = scheduled_classes();
 
     // Trace the room and the first grant of a class from the cycle its bit changes
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (gated_seen[0][c] !== gated_seen[1][c]) begin
-        gated_change_cycle[c] = cycle;
+      if (scheduled_seen[0][c] !== scheduled_seen[1][c]) begin
+        scheduled_change_cycle[c] = cycle;
         change_grant[c] = -1;
         for (int k = 0; k < 4; k++) begin
           change_room[c][k] = -1;
         end
       end
-      if (cycle - gated_change_cycle[c] < 4) begin
-        change_room[c][cycle-gated_change_cycle[c]] = int'(page.room_pages[c]);
+      if (cycle - scheduled_change_cycle[c] < 4) begin
+        change_room[c][cycle-scheduled_change_cycle[c]] = int'(page.room_pages[c]);
       end
       if (page.rsv_valid && page.rsv_ready && int'(page.rsv_class) == c && change_grant[c] < 0 &&
-          cycle - gated_change_cycle[c] < 8) begin
-        change_grant[c] = cycle - gated_change_cycle[c];
+          cycle - scheduled_change_cycle[c] < 8) begin
+        change_grant[c] = cycle - scheduled_change_cycle[c];
       end
     end
   endtask
 
   // Apply the returns that count from this cycle, then judge the offer on the counts at the
-  // start of the cycle, the held bits of the cycle before and the gated classes of the store's
-  // copy, or of the bus in this or the two cycles before while they differ
+  // start of the cycle, the held bits of the cycle before and the scheduled classes of the
+  // store's copy, or of the bus in this or the two cycles before while they differ
   task automatic share_check_offer();
     class_mask_t held_q;
     class_mask_t timed_changed;
@@ -535,13 +538,13 @@ module tb_txbuf_txsched;
     end
     used_before = model_used;
 
-    // Check the published room, against the larger room of either gated value in a change
+    // Check the published room, against the larger room of either scheduled value in a change
     for (int c = 0; c < NUM_CLASSES; c++) begin
       int truth;
       truth = 0;
       for (int k = 0; k < 3; k++) begin
         int one;
-        one = pool_room(model_used, held_q, gated_seen[k], c, timed_last[c]);
+        one = pool_room(model_used, held_q, scheduled_seen[k], c, timed_last[c]);
         if (one > truth) begin
           truth = one;
         end
@@ -556,10 +559,17 @@ module tb_txbuf_txsched;
       end
       if (room_known && int'(page.room_pages[c]) != room_expected[c] &&
           int'(page.room_pages[c]) != room_alternative[c]) begin
-        room_errors++;
-        if (room_errors <= 10) begin
-          $error("cycle %0d: class %0d shows room %0d, the model %0d", cycle, c,
-                 page.room_pages[c], room_expected[c]);
+        if (cycle == clear_cycle + 1) begin
+          clear_room_errors++;
+          $error(
+              "cycle %0d: class %0d shows room %0d in the first cycle after the clear, the rule gives %0d or %0d",
+              cycle, c, page.room_pages[c], room_expected[c], room_alternative[c]);
+        end else begin
+          room_errors++;
+          if (room_errors <= 10) begin
+            $error("cycle %0d: class %0d shows room %0d, the model %0d", cycle, c,
+                   page.room_pages[c], room_expected[c]);
+          end
         end
         errors++;
       end
@@ -578,15 +588,17 @@ module tb_txbuf_txsched;
       pages = int'(page.rsv_pages);
       timed = page.rsv_timed;
       record_free = model_records[cls] < int'(CLASS_RECORDS);
-      expected = record_free && pool_admit(model_used, held_q, gated_seen[0], cls, pages, timed);
+      expected = record_free &&
+          pool_admit(model_used, held_q, scheduled_seen[0], cls, pages, timed);
 
-      // Accept the old or the new gated value while a change is in its window
+      // Accept the old or the new scheduled value while a change is in its window
       either = expected;
-      if (gated_seen[1][cls] !== gated_seen[0][cls] || gated_seen[2][cls] !== gated_seen[0][cls]) begin
+      if (scheduled_seen[1][cls] !== scheduled_seen[0][cls] ||
+          scheduled_seen[2][cls] !== scheduled_seen[0][cls]) begin
         window_offers++;
         for (int k = 1; k < 3; k++) begin
           if (page.rsv_ready === (record_free && pool_admit(
-                  model_used, held_q, gated_seen[k], cls, pages, timed
+                  model_used, held_q, scheduled_seen[k], cls, pages, timed
               ))) begin
             either = page.rsv_ready;
           end
@@ -604,14 +616,14 @@ module tb_txbuf_txsched;
           late_used[c] += returned_now[c];
           early_used[c] -= returned_next[c];
         end
-        late_rule  = pool_admit(late_used, held_q, gated_seen[0], cls, pages, timed);
-        early_rule = pool_admit(early_used, held_q, gated_seen[0], cls, pages, timed);
+        late_rule  = pool_admit(late_used, held_q, scheduled_seen[0], cls, pages, timed);
+        early_rule = pool_admit(early_used, held_q, scheduled_seen[0], cls, pages, timed);
         rule_errors++;
         if (rule_errors <= 20) begin
           $error(
-              "cycle %0d: class %0d asks %0d pages (timed %b) holding %0d, records %0d, pool free %0d, held_q %b, gated %b (before %b): ready %b, the rule gives %b (%b with returns a cycle later, %b a cycle earlier)",
+              "cycle %0d: class %0d asks %0d pages (timed %b) holding %0d, records %0d, pool free %0d, held_q %b, scheduled %b (before %b): ready %b, the rule gives %b (%b with returns a cycle later, %b a cycle earlier)",
               cycle, cls, pages, timed, model_used[cls], model_records[cls], pool_free(model_used),
-              held_q, gated_seen[0], gated_seen[1], page.rsv_ready, expected, late_rule,
+              held_q, scheduled_seen[0], scheduled_seen[1], page.rsv_ready, expected, late_rule,
               early_rule);
         end
         errors++;
@@ -621,6 +633,9 @@ module tb_txbuf_txsched;
         int free_after;
         granted = 1'b1;
         grants_class[cls]++;
+        if (clear_cycle >= 0 && clear_grant < 0) begin
+          clear_grant = cycle;
+        end
         if (grant_banned[cls]) begin
           $error("cycle %0d: class %0d granted %0d pages while it is held with %0d pages", cycle,
                  cls, pages, model_used[cls]);
@@ -669,14 +684,14 @@ module tb_txbuf_txsched;
     end
 
     // Room shown in the next cycle on the timed flag of the last earlier request and the store's
-    // copy of the gated classes. It is 0 after a grant, a change of the held bit, a refusal that
-    // changes the timed flag, and in the cycle after the store takes a new gated value from the
-    // configuration. Its copy of the first cycle after reset may differ from the configuration.
+    // copy of the scheduled classes. It is 0 after a grant, a change of the held bit, a refusal
+    // that changes the timed flag, and in the cycle after the store takes a new scheduled value
+    // from the configuration. The first cycle after a reset follows the same rules.
     for (int c = 0; c < NUM_CLASSES; c++) begin
       room_expected[c] = (granted || heads.held[c] !== held_last[c] || timed_changed[c] ||
-                          gated_seen[0][c] !== gated_seen[1][c]) ? 0 :
-          pool_room(used_before, held_q, gated_seen[1], c, timed_last[c]);
-      room_alternative[c] = (gated_age < 2) ? 0 : room_expected[c];
+                          scheduled_seen[0][c] !== scheduled_seen[1][c]) ? 0 :
+          pool_room(used_before, held_q, scheduled_seen[1], c, timed_last[c]);
+      room_alternative[c] = room_expected[c];
     end
     room_known = 1'b1;
     if (page.rsv_valid) begin
@@ -877,10 +892,8 @@ module tb_txbuf_txsched;
   endtask
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      gated_age = 0;
-    end else begin
-      gated_step();
+    if (rst_n) begin
+      scheduled_step();
       if (share_running) begin
         share_check_offer();
       end
@@ -896,6 +909,9 @@ module tb_txbuf_txsched;
         rsv_grants[page.rsv_class]++;
       end
       drive_release_side();
+      if (share_running && cfg.tx_clear) begin
+        share_clear();
+      end
     end
     drive_time();
     tx_cpl.ready <= ($urandom_range(99) < cpl_ready_pct);
@@ -1014,7 +1030,7 @@ module tb_txbuf_txsched;
       for (int step = 0; step < NUM_CLASSES; step++) begin
         int candidate;
         candidate = (share_next_class + step) % NUM_CLASSES;
-        if (cls < 0 && share_wait[candidate].size() > 0) begin
+        if (cls < 0 && !share_hold && share_wait[candidate].size() > 0) begin
           cls = candidate;
         end
       end
@@ -1118,9 +1134,9 @@ module tb_txbuf_txsched;
   endtask
 
   // Admission rule on the model's page counts for the tests in which no class is held and no
-  // request is timed, with the gated classes of the configuration
+  // request is timed, with the scheduled classes of the configuration
   function automatic bit pool_admits(int used[NUM_CLASSES], int cls, int pages);
-    return pool_admit(used, '0, gated_classes(), cls, pages, 1'b0);
+    return pool_admit(used, '0, scheduled_classes(), cls, pages, 1'b0);
   endfunction
 
   // Check that no class is reported held, so that the model needs no held bits. The
@@ -1273,7 +1289,7 @@ module tb_txbuf_txsched;
     logic timed;
     posted = 0;
     timed = launch && cfg.launch_enable[cls];
-    expected = pool_limit(model_used, held_must, gated_classes(), cls,
+    expected = pool_limit(model_used, held_must, scheduled_classes(), cls,
                           (SHARE_FRAME_LEN + 255) / 256, timed);
     $display(
         "tb_txbuf_txsched: class %0d fills with %0d frames (timed %b, held %b), the rule gives it %0d pages",
@@ -1314,7 +1330,7 @@ module tb_txbuf_txsched;
   // Stream one class at line rate and check its share and the line
   task automatic share_stream(int count);
     int share_expected;
-    share_expected = pool_limit(model_used, '0, gated_classes(), stream_class,
+    share_expected = pool_limit(model_used, '0, scheduled_classes(), stream_class,
                                 (SHARE_FRAME_LEN + 255) / 256, 1'b0);
     $display(
         "tb_txbuf_txsched: streaming %0d frames of %0d bytes on class %0d, the rule gives it %0d pages",
@@ -1784,8 +1800,8 @@ module tb_txbuf_txsched;
   // Run the scheduler until every posted frame has completed and its pages are back, then stop it
   task automatic keep_drain();
     cfg.tx_enable <= 1'b1;
-    while (frames_done != frames_total || lines_due.size() > 0 || share_admitted.size() > 0 ||
-           share_writing || share_wait_total() > 0) begin
+    while (frames_done + frames_flushed != frames_total || lines_due.size() > 0 ||
+           share_admitted.size() > 0 || share_writing || share_wait_total() > 0) begin
       @(posedge clk);
     end
     wait_cycles(int'(FREE_SLACK) + 50);
@@ -1824,13 +1840,13 @@ module tb_txbuf_txsched;
                            flat_t launch_base);
     int model_pages;
     int total;
-    class_mask_t gated;
-    gated = gated_classes();
-    model_pages = pool_limit(model_used, held_must, gated, cls, pages, timed);
+    class_mask_t scheduled;
+    scheduled = scheduled_classes();
+    model_pages = pool_limit(model_used, held_must, scheduled, cls, pages, timed);
     total = (model_pages - model_used[cls]) / pages + 2;
     $display(
-        "tb_txbuf_txsched: %s: class %0d (gated %b, timed %b) fills with %0d frames of %0d pages, the rule gives %0d pages and the specification %0d",
-        where, cls, gated[cls], timed, total, pages, model_pages, spec_pages);
+        "tb_txbuf_txsched: %s: class %0d (scheduled %b, timed %b) fills with %0d frames of %0d pages, the rule gives %0d pages and the specification %0d",
+        where, cls, scheduled[cls], timed, total, pages, model_pages, spec_pages);
     if (model_pages != spec_pages) begin
       $error("%s: the model gives class %0d %0d pages, the specification %0d", where, cls,
              model_pages, spec_pages);
@@ -1956,11 +1972,12 @@ module tb_txbuf_txsched;
     cfg.tx_enable <= 1'b1;
   endtask
 
-  // Gated or shaped classes keep the share of 32, and a timed request of a class without gate or
-  // shaper keeps the timed share
+  // Classes with CTRL.QBV, CTRL.CBS or CTRL.LAUNCH keep the share of 32 for untimed requests, and a
+  // timed request keeps the timed share
   task automatic share_keep_gated();
     int    cls;
     int    timed_class;
+    int    decided_before;
     flat_t launch_base;
     cls = 2;
     timed_class = 5;
@@ -1989,56 +2006,168 @@ module tb_txbuf_txsched;
     cfg.gcl_admin_gates[cls] <= 1'b0;
     wait_cycles(20);
 
-    // Timed frames of a class without gate or shaper, launch times far ahead, scheduler running
+    // CTRL.LAUNCH alone, frames without launch time
+    cfg.launch_enable[cls] <= 1'b1;
+    wait_cycles(20);
+    keep_fill("CTRL.LAUNCH, 8-page frames", cls, 8, 1'b0,
+              int'(TXBUF_RESERVED_PAGES + TXBUF_OPEN_SHARE), '0);
+    keep_drain();
+    cfg.launch_enable[cls] <= 1'b0;
+    wait_cycles(20);
+
+    // Timed frames of a class with CTRL.LAUNCH, launch times far ahead, scheduler running
     open_must[timed_class] = 1'b1;
     cfg.tx_enable <= 1'b1;
     launch_base = ahead_now + (flat_t'(40000) << 32);
     keep_fill("timed 8-page frames", timed_class, 8, 1'b1,
               int'(TXBUF_RESERVED_PAGES + 2 * HELD_SHARE), launch_base);
-    $display("tb_txbuf_txsched: the same frames without launch time would reach %0d pages",
-             pool_limit(model_used, '0, gated_classes(), timed_class, 8, 1'b0));
+    keep_drain();
+    cfg.tx_enable <= 1'b1;
+
+    // Frames without launch time behind a launch-time head that waits far ahead. The head waits
+    // for its position, so the class is not held, and the frames behind it get the share of 32.
+    launch_base = ahead_now + (flat_t'(40000) << 32);
+    decided_before = decided_class[timed_class];
+    keep_post(timed_class, 8, 1, 1'b1, launch_base);
+    keep_settle();
+    keep_expect("launch-time head", timed_class, 8, 0);
+    keep_fill("untimed 1-page frames behind the head", timed_class, 1, 1'b0,
+              int'(TXBUF_RESERVED_PAGES + TXBUF_OPEN_SHARE), '0);
+    if (decided_class[timed_class] != decided_before) begin
+      $error("class %0d took a decision before the launch time of its head", timed_class);
+      errors++;
+    end
     keep_drain();
     cfg.tx_enable <= 1'b1;
   endtask
 
-  // Write CTRL.QBV or CTRL.CBS of a class at the next clock edge
-  task automatic keep_ctrl_write(int cls, logic use_cbs, logic value);
+  // Scheduling bits of keep_cfg
+  localparam int unsigned CTRL_QBV = 0;
+  localparam int unsigned CTRL_CBS = 1;
+  localparam int unsigned CTRL_LAUNCH = 2;
+
+  function automatic string ctrl_name(int kind);
+    case (kind)
+      CTRL_QBV: return "CTRL.QBV";
+      CTRL_CBS: return "CTRL.CBS";
+      default:  return "CTRL.LAUNCH";
+    endcase
+  endfunction
+
+  // Write CTRL.QBV, CTRL.CBS or CTRL.LAUNCH of a class at the next clock edge
+  task automatic keep_ctrl_write(int cls, int kind, logic value);
     @(posedge clk);
-    if (use_cbs) begin
-      cfg.cbs_enable[cls] <= value;
-    end else begin
-      cfg.qbv_enable[cls] <= value;
+    case (kind)
+      CTRL_QBV: cfg.qbv_enable[cls] <= value;
+      CTRL_CBS: cfg.cbs_enable[cls] <= value;
+      default:  cfg.launch_enable[cls] <= value;
+    endcase
+  endtask
+
+  // Drop every admitted frame at the clear of a TX soft reset, with its pages, its record and a
+  // completion that waits in the scheduler. Held bits and wait outcomes start again from 0.
+  task automatic share_clear();
+    int flushed;
+    flushed = frames_total - frames_done - frames_flushed - share_wait_total() -
+        share_admitted.size();
+    frames_flushed += flushed;
+    decided.delete();
+    returns_due.delete();
+    frees_due.delete();
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      model_used[c] = 0;
+      model_records[c] = 0;
+      held_early[c] = 0;
+      held_late[c] = 0;
+      outcome_model[c] = 0;
+    end
+    for (int i = 0; i < 4; i++) begin
+      terms_seen[i] = '0;
+    end
+    unwritten_pages = 0;
+    clear_cycle = cycle;
+    clear_grant = -1;
+
+    // The room of the first cycle after the clear may be taken on the counts before or after it
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      room_alternative[c] = pool_room(model_used, held_last, scheduled_seen[1], c, timed_last[c]);
+    end
+    $display("tb_txbuf_txsched: TX soft reset clears at cycle %0d, %0d admitted frames dropped",
+             cycle, flushed);
+  endtask
+
+  // TX soft reset in a pool share case. Offers stop and every admitted frame is written, then
+  // releases stop and the rings are emptied. Frames of P pages are posted on a class before the
+  // clear, and the first is offered a given number of cycles after the first cycle after it.
+  task automatic share_soft_reset(int cls, int pages, int total, int delay);
+    share_hold = 1'b1;
+    wait_share_idle();
+    cfg.tx_stop <= 1'b1;
+    wait_cycles(2);
+    while (!cfg.txsched_idle || lines_due.size() > 0) begin
+      @(posedge clk);
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      frames_flushed += share_wait[c].size();
+      share_wait[c].delete();
+    end
+    keep_post(cls, pages, total, 1'b0, '0);
+    @(negedge clk);
+    cfg.tx_clear = 1'b1;
+    @(posedge clk);
+    if (delay == 0) begin
+      share_hold = 1'b0;
+    end
+    @(negedge clk);
+    cfg.tx_clear = 1'b0;
+    cfg.tx_stop  = 1'b0;
+    if (delay > 0) begin
+      wait_cycles(delay);
+      share_hold = 1'b0;
+    end
+    keep_settle();
+    $display("tb_txbuf_txsched: first grant after the clear at cycle %0d, the clear at %0d",
+             clear_grant, clear_cycle);
+    if (clear_grant != clear_cycle + 1 + delay) begin
+      $error("class %0d was not granted in cycle %0d after the clear", cls, 1 + delay);
+      errors++;
     end
   endtask
 
-  // A CTRL write clears the gate or shaper of a class that holds 32 pool pages with a refused
+  // A CTRL write clears the scheduling bit of a class that holds 32 pool pages with a refused
   // frame waiting, sets it again with a frame offered around the write, and toggles it while no
-  // frame waits
+  // frame waits. The rounds take CTRL.QBV, CTRL.CBS and CTRL.LAUNCH in turn. With soft_reset set,
+  // every other round ends in a TX soft reset with the bit set, after which the class refills to
+  // the share of 32.
   task automatic share_keep_cfg(int rounds);
     int cls;
+    int soft_resets;
     cls = 2;
+    if (!$value$plusargs("soft_reset=%d", soft_resets)) begin
+      soft_resets = 0;
+    end
     cfg.tx_enable <= 1'b0;
     cfg.gcl_admin_gates[cls] <= 1'b1;
     wait_cycles(20);
     open_must[cls] = 1'b1;
     for (int round = 0; round < rounds; round++) begin
-      logic use_cbs;
-      int   offset;
-      int   granted_before;
-      use_cbs = round[0];
-      keep_ctrl_write(cls, use_cbs, 1'b1);
+      int kind;
+      int offset;
+      int granted_before;
+      kind = round % 3;
+      keep_ctrl_write(cls, kind, 1'b1);
       wait_cycles(20);
-      $display("tb_txbuf_txsched: round %0d with CTRL.%s", round, use_cbs ? "CBS" : "QBV");
+      $display("tb_txbuf_txsched: round %0d with %s", round, ctrl_name(kind));
 
       // Fill to 32 pool pages, one frame refused
       keep_post(cls, 8, 6, 1'b0, '0);
       keep_settle();
-      keep_expect("gated class full", cls, 40, 1);
+      keep_expect("scheduled class full", cls, 40, 1);
 
       // Clear the bit: room 0 in the cycle after the store takes it, and the waiting frame in
       // within three cycles of the write
       wait_cycles($urandom_range(0, 7));
-      keep_ctrl_write(cls, use_cbs, 1'b0);
+      keep_ctrl_write(cls, kind, 1'b0);
       wait_cycles(10);
       $display(
           "tb_txbuf_txsched: bit cleared, grant %0d cycles after the configuration shows it, room %0d %0d %0d %0d",
@@ -2054,15 +2183,15 @@ module tb_txbuf_txsched;
       keep_expect("bit cleared", cls, 48, 0);
 
       // Set the bit again with a frame offered from up to 3 cycles before to 3 cycles after the
-      // write. The frame fits the share without a gate or shaper, and not that of 32.
+      // write. The frame fits the share of an unscheduled class, and not that of 32.
       offset = $urandom_range(0, 6) - 3;
       granted_before = grants_class[cls];
       if (offset < 0) begin
         keep_post(cls, 8, 1, 1'b0, '0);
         wait_cycles(-offset - 1);
-        keep_ctrl_write(cls, use_cbs, 1'b1);
+        keep_ctrl_write(cls, kind, 1'b1);
       end else begin
-        keep_ctrl_write(cls, use_cbs, 1'b1);
+        keep_ctrl_write(cls, kind, 1'b1);
         wait_cycles(offset);
         keep_post(cls, 8, 1, 1'b0, '0);
       end
@@ -2072,20 +2201,31 @@ module tb_txbuf_txsched;
       keep_expect("bit set", cls, (grants_class[cls] > granted_before) ? 56 : 48,
                   (grants_class[cls] > granted_before) ? 0 : 1);
       if (offset >= 2 && grants_class[cls] > granted_before) begin
-        $error("class %0d took a frame offered %0d cycles after its gated bit was written", cls,
-               offset);
+        $error("class %0d took a frame offered %0d cycles after its %s was written", cls, offset,
+               ctrl_name(kind));
         errors++;
       end
 
-      // Toggle the bit while no frame waits, then drain
+      // Toggle the bit while no frame waits
       if (share_wait[cls].size() == 0) begin
         for (int toggle = 0; toggle < 6; toggle++) begin
           wait_cycles($urandom_range(1, 5));
-          keep_ctrl_write(cls, use_cbs, toggle[0]);
+          keep_ctrl_write(cls, kind, toggle[0]);
         end
         wait_cycles(10);
       end
-      keep_ctrl_write(cls, use_cbs, 1'b0);
+
+      // Reset with the bit set. The store keeps its copy, so the class refills to 32 pool pages.
+      // The first frame is offered in the first cycle after the clear, or 5 cycles later so that
+      // no grant hides the room of the cycles after the clear.
+      if (soft_resets != 0 && round % 2 == 1) begin
+        keep_ctrl_write(cls, kind, 1'b1);
+        wait_cycles(10);
+        share_soft_reset(cls, 8, 6, (round % 4 == 1) ? 0 : 5);
+        keep_expect($sformatf("refilled after a TX soft reset with %s", ctrl_name(kind)), cls, 40,
+                    1);
+      end
+      keep_ctrl_write(cls, kind, 1'b0);
       keep_drain();
     end
     open_must[cls] = 1'b0;
@@ -2179,11 +2319,6 @@ module tb_txbuf_txsched;
     share_table_check();
     stream_class = 3;
     open_must = 8'h08;
-    held_must = '0;
-    grant_banned = '0;
-    held_last = heads.held;
-    room_known = 1'b0;
-    share_running = 1'b1;
     fork
       share_reserver();
       share_writer();
@@ -2204,8 +2339,8 @@ module tb_txbuf_txsched;
     endcase
 
     // Let the held classes drain
-    while (frames_done != frames_total || lines_due.size() > 0 || share_admitted.size() > 0 ||
-           share_writing) begin
+    while (frames_done + frames_flushed != frames_total || lines_due.size() > 0 ||
+           share_admitted.size() > 0 || share_writing) begin
       @(posedge clk);
     end
     wait_cycles(int'(FREE_SLACK) + 50);
@@ -2216,8 +2351,8 @@ module tb_txbuf_txsched;
       end
     end
     $display(
-        "tb_txbuf_txsched: %0d offers checked, %0d against the rule, room off in %0d class cycles (%0d above the true room), held off in %0d",
-        offers_checked, rule_errors, room_errors, room_over, held_errors);
+        "tb_txbuf_txsched: %0d offers checked, %0d against the rule, room off in %0d class cycles (%0d above the true room) and in %0d class cycles after a clear, held off in %0d",
+        offers_checked, rule_errors, room_errors, room_over, clear_room_errors, held_errors);
     $display(
         "tb_txbuf_txsched: held bits checked in %0d %0d %0d %0d %0d %0d %0d %0d cycles of classes 0 to 7, %0d off the model, %0d grants over the held share",
         held_model_checked[0], held_model_checked[1], held_model_checked[2], held_model_checked[3],
@@ -2356,6 +2491,7 @@ module tb_txbuf_txsched;
       grants_class[c] = 0;
       refusals_class[c] = 0;
       room_expected[c] = 0;
+      room_alternative[c] = 0;
       timed_last[c] = 1'b0;
       class_peak[c] = 0;
       outcome_model[c] = 0;
@@ -2369,8 +2505,7 @@ module tb_txbuf_txsched;
       released_class[c] = 0;
       last_release_class[c] = 0;
       keep_grants[c] = 0;
-      room_alternative[c] = 0;
-      gated_change_cycle[c] = -100;
+      scheduled_change_cycle[c] = -100;
       change_grant[c] = -1;
       for (int k = 0; k < 4; k++) begin
         change_room[c][k] = -1;
@@ -2381,10 +2516,9 @@ module tb_txbuf_txsched;
       terms_seen[i] = '0;
     end
     for (int i = 0; i < 3; i++) begin
-      gated_seen[i] = '0;
+      scheduled_seen[i] = '0;
     end
     window_offers = 0;
-    gated_age = 0;
     keep_errors = 0;
     gates_last = '0;
     qbv_base = '0;
@@ -2405,6 +2539,9 @@ module tb_txbuf_txsched;
     stream_end = 0.0;
     share_running = 1'b0;
     share_writing = 1'b0;
+    share_hold = 1'b0;
+    clear_cycle = -1;
+    clear_grant = -1;
     share_next_class = 0;
     stream_class = -1;
     stream_unreleased = 0;
@@ -2414,6 +2551,7 @@ module tb_txbuf_txsched;
     stream_idle_cycles = 0;
     rule_errors = 0;
     room_errors = 0;
+    clear_room_errors = 0;
     room_over = 0;
     held_errors = 0;
     free_shift = 0;
@@ -2437,7 +2575,7 @@ module tb_txbuf_txsched;
     cfg.rate_10g        = rate10;
     cfg.tx_stop         = 1'b0;
     cfg.tx_clear        = 1'b0;
-    cfg.launch_enable   = 8'hF0;
+    cfg.launch_enable   = '0;
     cfg.qbv_enable      = '0;
     cfg.cbs_enable      = '0;
     cfg.tx_sa_exhausted = '0;
@@ -2486,9 +2624,20 @@ module tb_txbuf_txsched;
     sfd.preempt = 1'b0;
     tx_cpl.ready = 1'b0;
 
+    // Check the rule and the room of the pool share test from the first cycle after the reset.
+    // CTRL holds its reset values through the reset, and CTRL.LAUNCH of classes 4 to 7 is set
+    // from the second cycle after it.
+    open_must = '0;
+    held_must = '0;
+    grant_banned = '0;
+    held_last = '0;
+    room_known = 1'b0;
+    share_running = (test_name == "share");
     rst_n = 1'b0;
     repeat (8) @(posedge clk);
     rst_n <= 1'b1;
+    @(posedge clk);
+    cfg.launch_enable <= 8'hF0;
     @(posedge clk);
     $display("tb_txbuf_txsched: %s at %s, phase %0d", test_name, rate10 ? "10G" : "25G",
              phase_offset);
@@ -2508,7 +2657,8 @@ module tb_txbuf_txsched;
     if (errors == 0) begin
       $display("TEST PASSED %s", run_name);
     end else begin
-      $error("%0d errors", errors);
+      $display("tb_txbuf_txsched: %0d checks failed", errors);
+      $error("TEST FAILED %s", run_name);
     end
     $finish;
   end
