@@ -1327,7 +1327,7 @@ The rows are taken in order, so a held class gets 8 whatever its CTRL bits. A he
 
 An unscheduled class, whose frames wait for nothing but the wire and the higher classes, can take pool pages beyond 32 as long as 8 pool pages stay free after the grant. A stream on one unscheduled ring therefore grows to its own 8 and 56 pool pages. That is 56 frames of 64 bytes queued ahead of a 1,996-byte frame, which "Transmit reads and line rate" needs for a stream on one ring. The 8 pool pages that it leaves are there for a class that starts next to it.
 
-The store takes the CTRL.LAUNCH, CTRL.QBV and CTRL.CBS bits of each class ring from the copy that the scheduler uses. Let w be the cycle in which a CTRL write completes. Requests up to cycle w + 2 are judged on the old bits and requests from cycle w + 3 on the new ones. A class whose bits change so that it becomes or stops being unscheduled shows a ``room_pages`` of 0 in cycle w + 3. Pages are never taken back, so a class that holds more than 32 pool pages when its ring gets CTRL.LAUNCH, CTRL.QBV or CTRL.CBS keeps them until its frames leave (see the limits below). Set these bits on a ring whose frames have drained.
+The store takes the CTRL.LAUNCH, CTRL.QBV and CTRL.CBS bits of each class ring from the copy that the scheduler uses. Its own copy holds the reset values of the bits (all clear) after a reset, and a TX soft reset does not change it. Let w be the cycle in which a CTRL write completes. Requests up to cycle w + 2 are judged on the old bits and requests from cycle w + 3 on the new ones. A class whose bits change so that it becomes or stops being unscheduled shows a ``room_pages`` of 0 in cycle w + 3. Pages are never taken back, so a class that holds more than 32 pool pages when its ring gets CTRL.LAUNCH, CTRL.QBV or CTRL.CBS keeps them until its frames leave (see the limits below). Set these bits on a ring whose frames have drained.
 
 Launch-time classes whose frames wait far ahead leave most of the pool to a class that streams. The table gives the pages of a streaming class whose ring is not unscheduled, for example a gated class whose gate is open. An unscheduled streaming class takes up to 8 pool pages fewer than the free pool instead of 32. With frames of the same size as the launch-time class, it then holds 48 pages (8-page frames) or 43 pages (1-page frames) next to one launch-time class, and the other rows are unchanged. A launch-time class that starts after an unscheduled class has filled gets 8 pool pages:
 
@@ -1461,7 +1461,7 @@ The counts change as follows, with t the cycle of the event:
 
 Every request is judged on the counts at the start of its cycle. A grant in cycle t and pages of the same class that count as free from cycle t + 1 are applied together, so the class holds U_c - returned + P pages from cycle t + 1, and its pool pages and F follow from that count.
 
-The store publishes the room of each class (``room_pages``, at most 15), the largest P that the rule would admit for a request of that class with the ``rsv_timed`` value of its last request. It is computed from the counts, the held copy and the timed value of one cycle and shown in the next. In the cycle after any grant every class shows 0. A class also shows 0 in the cycle in which the store's copy of its held bit takes a new value, and in the cycle after a refused request of the class whose ``rsv_timed`` differs from that of its previous request. The value is therefore never above the room in the cycle in which it is read, but it can be below it. The DMA reads it only to decide when to offer a refused ring again, and ``rsv_ready`` alone decides admission. ``room_pages`` does not depend on the records of the class, and ``room_record`` shows whether a class had a free record in the previous cycle.
+The store publishes the room of each class (``room_pages``, at most 15), the largest P that the rule would admit for a request of that class with the ``rsv_timed`` value of its last request. It is computed from the counts, the held copy, the copy of the CTRL bits and the timed value of one cycle and shown in the next. Every class shows 0 during a reset or TX soft reset and in the first cycle after it, and the timed value of every class is 0 from then until its first request. In the cycle after any grant every class shows 0. A class also shows 0 in the cycle in which the store's copy of its held bit takes a new value, and in the cycle after a refused request of the class whose ``rsv_timed`` differs from that of its previous request. The value is therefore never above the room in the cycle in which it is read, but it can be below it. The DMA reads it only to decide when to offer a refused ring again, and ``rsv_ready`` alone decides admission. ``room_pages`` does not depend on the records of the class, and ``room_record`` shows whether a class had a free record in the previous cycle.
 
 Transmit completion record
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -557,19 +557,20 @@ module tb_txbuf_txsched;
         end
         errors++;
       end
-      if (room_known && int'(page.room_pages[c]) != room_expected[c] &&
-          int'(page.room_pages[c]) != room_alternative[c]) begin
-        if (cycle == clear_cycle + 1) begin
+      if (room_known && (cycle == clear_cycle + 1)) begin
+        // Every class shows no room in the first cycle after a TX soft reset
+        if (page.room_pages[c] != '0) begin
           clear_room_errors++;
-          $error(
-              "cycle %0d: class %0d shows room %0d in the first cycle after the clear, the rule gives %0d or %0d",
-              cycle, c, page.room_pages[c], room_expected[c], room_alternative[c]);
-        end else begin
-          room_errors++;
-          if (room_errors <= 10) begin
-            $error("cycle %0d: class %0d shows room %0d, the model %0d", cycle, c,
-                   page.room_pages[c], room_expected[c]);
-          end
+          $error("cycle %0d: class %0d shows room %0d in the first cycle after the clear, not 0",
+                 cycle, c, page.room_pages[c]);
+          errors++;
+        end
+      end else if (room_known && int'(page.room_pages[c]) != room_expected[c] &&
+          int'(page.room_pages[c]) != room_alternative[c]) begin
+        room_errors++;
+        if (room_errors <= 10) begin
+          $error("cycle %0d: class %0d shows room %0d, the model %0d", cycle, c,
+                 page.room_pages[c], room_expected[c]);
         end
         errors++;
       end
@@ -2080,6 +2081,7 @@ module tb_txbuf_txsched;
       held_early[c] = 0;
       held_late[c] = 0;
       outcome_model[c] = 0;
+      timed_last[c] = 0;
     end
     for (int i = 0; i < 4; i++) begin
       terms_seen[i] = '0;
@@ -2088,10 +2090,6 @@ module tb_txbuf_txsched;
     clear_cycle = cycle;
     clear_grant = -1;
 
-    // The room of the first cycle after the clear may be taken on the counts before or after it
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      room_alternative[c] = pool_room(model_used, held_last, scheduled_seen[1], c, timed_last[c]);
-    end
     $display("tb_txbuf_txsched: TX soft reset clears at cycle %0d, %0d admitted frames dropped",
              cycle, flushed);
   endtask
