@@ -7,6 +7,9 @@ module ul_txbuf_flat
     input  logic                             rst_n,
     input  logic                             tx_stop,
     input  logic                             tx_clear,
+    input  logic      [NUM_CLASSES-1:0]      launch_enable,
+    input  logic      [NUM_CLASSES-1:0]      qbv_enable,
+    input  logic      [NUM_CLASSES-1:0]      cbs_enable,
     input  tx_sc_t    [     TX_SCS-1:0]      tx_sc,
     input  logic                             rsv_valid,
     input  logic      [    CLASS_W-1:0]      rsv_class,
@@ -48,6 +51,9 @@ module ul_txbuf_flat
   // Drive the interface inputs
   assign cfg.tx_stop = tx_stop;
   assign cfg.tx_clear = tx_clear;
+  assign cfg.launch_enable = launch_enable;
+  assign cfg.qbv_enable = qbv_enable;
+  assign cfg.cbs_enable = cbs_enable;
   assign page.rsv_valid = rsv_valid;
   assign page.rsv_class = rsv_class;
   assign page.rsv_pages = rsv_pages;
