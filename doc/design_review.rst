@@ -752,12 +752,12 @@ The change that gives every transmit class 64 records and lets an unscheduled cl
      - Class 2 has CTRL.LAUNCH set and no gate or shaper. Its head is a 1,996-byte frame due 200 us ahead, with frames without a launch time behind it. The class is not held, so those frames take 56 pool pages for the whole lead time, and a stream of class 5 at 1 us is left 16 pages, about 16 Gb/s instead of line rate.
      - Serious
      - Only an unscheduled class, whose ring has CTRL.LAUNCH, CTRL.QBV and CTRL.CBS clear, takes pool pages beyond 32.
-     - TXBUF_UNIT_LAUNCH
+     - ``txbuf_pool_keep_gated``: a class with CTRL.LAUNCH alone, and untimed frames behind a launch-time head that waits far ahead, each stop at 40 pages. Bound assertions ``a_grant_rule`` and ``a_refusal_rule`` judge every request on the copy of the three bits.
    * - M2
      - The unit bench of the page store still modelled 32 records and the open share of 32 for every class, so its rule checks fail on the new RTL, and no test covered growth to 56 pool pages, the 8 pages kept free or the late copy of the CTRL bits.
      - Serious
      - The bench models follow the new rule, and new unit tests cover it.
-     - TXBUF_UNIT_NEW
+     - ``txbuf_pool_keep`` (56 pool pages alone, 8 left to a second class, 64 records), ``txbuf_pool_keep_gated``, ``txbuf_pool_keep_cfg`` and ``txbuf_pool_keep_reset``, with the earlier ``txbuf_*`` and ``txdma_*`` tests on the updated models.
    * - M3
      - An unscheduled class that holds 56 pool pages gets CTRL.QBV with its gate closed for 200 us. It keeps its pages through the closed interval, and a stream of another class runs at about 16 Gb/s meanwhile.
      - Minor
@@ -782,4 +782,4 @@ The change that gives every transmit class 64 records and lets an unscheduled cl
      - The draft said that a CTRL change applies within three cycles of the write without naming the cycle, so a model could not check the room shown around the change.
      - Minor
      - Requests up to cycle w + 2 of a CTRL write are judged on the old bits and from w + 3 on the new ones, and the class shows no room in cycle w + 3.
-     - TXBUF_UNIT_CFG
+     - ``txbuf_pool_keep_cfg`` and ``txbuf_pool_keep_reset``, which drive the configuration copy directly, so the cycles from the register write to that copy are not checked by them.
