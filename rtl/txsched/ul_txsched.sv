@@ -40,6 +40,11 @@ module ul_txsched
   localparam longint unsigned SPAN_10G = (5 * INCR_BOUND + 3) / 4 + 1;
   localparam longint unsigned SPAN_10G_BASE = (INCR_BOUND + 1) / 2;
 
+  // The SCI adds whole positions, so its span is a constant of the rate
+  localparam int unsigned SCI_POSITIONS = SCI_BYTES / 4;
+  localparam longint unsigned SCI_SPAN_25G = SCI_POSITIONS * SPAN_25G;
+  localparam longint unsigned SCI_SPAN_10G = SCI_POSITIONS * SPAN_10G;
+
   // A frame of P positions spans at most floor(P / 2) cycles at 25G and floor(5P / 4) at 10G
   // after its time sample, so a forward slew adds at most that many ns to its end
   localparam int unsigned SLEW_CYCLES_W = MPOS_W + 1;
@@ -76,6 +81,7 @@ module ul_txsched
 
   // Link rate for the span products, registered because it changes only while transmit is off
   logic                          rate_10g_q;
+  logic        [    DELTA_W-1:0] sci_span;
 
   // Clock-change hold
   logic        [   RESUME_W-1:0] resume;
@@ -110,10 +116,10 @@ module ul_txsched
   logic        [      CHUNK_W:0] s2_d1             [NUM_CLASSES];
   logic        [    CHUNK_W-1:0] s2_d0             [NUM_CLASSES];
   logic        [    DELTA_W-1:0] s2_span           [NUM_CLASSES];
-  logic        [    DELTA_W-1:0] s2_span_sci       [NUM_CLASSES];
+  logic        [    DELTA_W-1:0] s2_sci_span;
   logic        [NUM_CLASSES-1:0] s2_qbv;
   logic        [    DELTA_W-1:0] s2_slew_span      [NUM_CLASSES];
-  logic        [    DELTA_W-1:0] s2_slew_sci       [NUM_CLASSES];
+  logic        [    DELTA_W-1:0] s2_sci_add        [NUM_CLASSES];
 
   // Stage 3: differences and bounds
   logic        [NUM_CLASSES-1:0] s3_valid;
@@ -216,6 +222,10 @@ module ul_txsched
 
   if (SCHED_DEPTH != PIPE_DEPTH) begin : g_depth_mismatch
     $error("ul_txsched: SCHED_DEPTH is %0d, the pipeline has %0d stages", SCHED_DEPTH, PIPE_DEPTH);
+  end
+
+  if (SCI_BYTES % 4 != 0) begin : g_sci_positions
+    $error("ul_txsched: SCI_BYTES is %0d, not a whole number of positions", SCI_BYTES);
   end
 
   // Mark heads that a command is taking this cycle
@@ -383,12 +393,26 @@ module ul_txsched
     end
   end
 
+  // One span product a class keeps stage 2 short. The SCI form adds the span of the SCI, with
+  // its own slew allowance, to the plain span in stage 3.
+  assign sci_span = rate_10g_q ? DELTA_W'(SCI_SPAN_10G) : DELTA_W'(SCI_SPAN_25G);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_sci_span <= DELTA_W'(SCI_SPAN_25G);
+    end else begin
+      s2_sci_span <= sci_span;
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
+      logic [DELTA_W-1:0] slew_sci;
+      slew_sci = DELTA_W'(slew_allowance(s1_m_sci[c], slew_left_c, rate_10g_q)) << FRAC_W;
       s2_launch[c] <= s1_launch[c];
       s2_qbv[c] <= s1_qbv[c];
       s2_slew_span[c] <= DELTA_W'(slew_allowance(s1_m[c], slew_left_c, rate_10g_q)) << FRAC_W;
-      s2_slew_sci[c] <= DELTA_W'(slew_allowance(s1_m_sci[c], slew_left_c, rate_10g_q)) << FRAC_W;
+      s2_sci_add[c] <= sci_span + slew_sci;
       s2_ok[c] <= s1_ok[c];
       s2_m[c] <= s1_m[c];
       s2_m_sci[c] <= s1_m_sci[c];
@@ -398,10 +422,8 @@ module ul_txsched
       );
       if (rate_10g_q) begin
         s2_span[c] <= DELTA_W'(s1_m[c] * DELTA_W'(SPAN_10G) + DELTA_W'(SPAN_10G_BASE));
-        s2_span_sci[c] <= DELTA_W'(s1_m_sci[c] * DELTA_W'(SPAN_10G) + DELTA_W'(SPAN_10G_BASE));
       end else begin
         s2_span[c] <= DELTA_W'(s1_m[c] * DELTA_W'(SPAN_25G));
-        s2_span_sci[c] <= DELTA_W'(s1_m_sci[c] * DELTA_W'(SPAN_25G));
       end
     end
   end
@@ -435,8 +457,7 @@ module ul_txsched
       s3_delta[c] <= {s2_d1[c][DELTA_NS_W-1:0], s2_d0[c]};
       s3_key[c] <= neg ? '0 : (big ? '1 : {s2_d1[c][DELTA_NS_W-1:0], s2_d0[c]});
       s3_thr[c] <= (DELTA_W + 1)'(slot_mid_early) + (DELTA_W + 1)'(s2_span[c] + s2_slew_span[c]);
-      s3_thr_sci[c] <= (DELTA_W + 1)'(slot_mid_early) +
-          (DELTA_W + 1)'(s2_span_sci[c] + s2_slew_sci[c]);
+      s3_thr_sci[c] <= (DELTA_W + 1)'(slot_mid_early) + (DELTA_W + 1)'(s2_span[c] + s2_sci_add[c]);
     end
   end
 
@@ -445,9 +466,9 @@ module ul_txsched
     for (int c = 0; c < NUM_CLASSES; c++) begin
       s3_qbv[c]          <= s2_qbv[c];
       s3_gate_thr[c]     <= s2_span[c] + s2_slew_span[c] + SLOT_BIAS;
-      s3_gate_thr_sci[c] <= s2_span_sci[c] + s2_slew_sci[c] + SLOT_BIAS;
+      s3_gate_thr_sci[c] <= s2_span[c] + s2_sci_add[c] + SLOT_BIAS;
       s3_length_ns[c]    <= s2_span[c][DELTA_W-1:FRAC_W];
-      s3_length_sci[c]   <= s2_span_sci[c][DELTA_W-1:FRAC_W];
+      s3_length_sci[c]   <= LENGTH_NS_W'((s2_span[c] + s2_sci_span) >> FRAC_W);
     end
   end
 
