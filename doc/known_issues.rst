@@ -73,7 +73,7 @@ Verification gaps
 - ``b2b_sc_an`` commits its AN change before the first frame of SC 3 is released, so every SC 3 frame leaves with AN 2. ``cover_an_switch`` covers an AN switch between back-to-back frames.
 - The common transmit PN check takes each frame's PN from the encoding SA as it is when the check runs, so it cannot check an SC that switches back to an AN it used before. ``cover_an_switch`` checks its PNs per SA.
 - The gate-level run (``make gatesim`` and ``make gatesim_tests``) uses the synthesized ``ul_top`` netlist with cell timing off, not a routed netlist. Only ``smoke``, ``smoke_10g``, ``macsec_bidir``, ``hard_reset`` and ``gate_launch_at_open`` were run on it, outside CI, each at its list seed. Its check covers valids, readies, ``wlast``, ``wstrb``, ``xgmii_txc``, ``xgmii_tx_valid``, interrupts and time pins, not addresses, data or response codes.
-- The RTL tests start from a random two-state state, so logic that relies on ``if (X)`` taking the else branch is found only by the gate-level run and by ``lib_cnt_bank_four_state``, which runs the counter bank test again in four states from X because a two-state run missed a read one past the end of an array there. The gate-level run found two such places (``ul_axi_arb`` write strobes and last, ``ul_txdma_cpl`` retire), which are fixed, and logic that its five tests do not reach may hold others. Synthesis gives a fixed power-up value to 2,448 register bits (``make synth_top`` on the current RTL) that no reset sets and that hold a constant, so the gate-level run cannot show X on them.
+- The RTL tests start from a random two-state state, so logic that relies on ``if (X)`` taking the else branch is found only by the gate-level run and by ``lib_cnt_bank_four_state``, which runs the counter bank test again in four states from X because a two-state run missed a read one past the end of an array there. The gate-level run found two such places (``ul_axi_arb`` write strobes and last, ``ul_txdma_cpl`` retire), which are fixed, and logic that its five tests do not reach may hold others. Synthesis gives a fixed power-up value to 2,623 register bits (``make synth_top`` on the current RTL) that no reset sets and that hold a constant, so the gate-level run cannot show X on them.
 - ``qbv_random`` aims a share of the gated launch times at an opening of their class or at the first position after it, but a list that gives the class no opening before the end of a run leaves fewer. The twelve list lines place 187 of 919 gated launch times at an opening (about 20 %) at their list seeds on the simulator, as counted by ``make test``.
 - The test model accepts either outcome for Qbv decisions in the 393 cycles after a step or set while a list runs, where the specification gives no exact cycle. After a cancel or replace of a change whose time was known it takes every gate as closed in the reports of cycles w + 3 to w + 7 exactly (releases w + 13 to w + 17), and accepts either outcome there only when the change time may not yet have been known at the write. ``gcl_cancel_closed`` and ``gcl_cancel_closed_10g`` place a launch-time frame of an open class at releases w + 11 to w + 19 after an admin write and after a replacing commit.
 - The test model also accepts either OK or GATE for a gated frame whose /S/ lies within about 1.3 us after a step or set, because a window open across the cycle start at which the engine ends its catch-up opens at that cycle start.
@@ -89,7 +89,7 @@ Tool and flow points
 
 - Layout is unit by unit. ul_top is synthesized and timed but not laid out, and each unit's ports are timed with a maximum delay of 512 ps and a minimum delay of 0 ps against the clock pin of one of the unit's own flip-flops, which stands for a far-side register on a balanced top-level tree, so hold across unit boundaries and the skew between units are checked by no layout.
 - Some units have combinational paths from an input port to an output port (ul_gcm from ``key_port.wr_req`` and ``rx_ks.start`` to ``key_port.wr_grant``, ul_txdma from ``cfg.txc_size`` to ``tx_cpl.ready``, ul_phc from the clock register writes to ``cfg.phc_busy``, ul_txmac from ``cfg.rate_10g`` to ``xgmii_tx_valid``, and ul_secy_tx from ``release_bus.token`` to ``ks.start_pn``). Each unit's layout gives such a path the 512 ps budget of a registered far side, so a chain of them across units is timed only by ``make synth_top``.
-- ``make synth_top`` gives the whole ``ul_top`` a static slack of -232.4 ps at the slow corner, before repair and with wires estimated by fan-out alone, on 19 paths inside ul_rxdma from the steering ring of its placement stage (``u_place.steer_ring``) to the line address of its read stage (``u_read.line_addr``), 31 cells deep, and -105.2 ps on the ring head pointer of ul_txdma (``u_ring.queue_rd``). The estimate of the same run after repair meets the clock with 267 ps to spare. The synthesis of each unit alone gives these paths positive static slack, and the layouts of both units meet timing with +175.1 ps or more. The RTL of these paths was not changed, and the gap to the earlier figure of +19.1 ps comes from the larger design. Not fixed.
+- ``make synth_top`` gives the whole ``ul_top`` a static slack of +64.2 ps at the slow corner, before repair and with wires estimated by fan-out alone. The figure moves by about 100 ps between runs in which only other units changed: with the same ul_txsched RTL it was +15.7 ps, +10.6 ps and -83.5 ps on three earlier states of the other units. A separate timing of the written netlist with the same constraints, outside ``make synth_top``, gave +0.4 ps on a path from the read pointer of the output FIFO of the transmit realigner (``u_txdma.u_align.u_out_fifo.read_ptr``) to the returned-page count of the page store (``u_txbuf.u_pages.returned``), where one inverter drives 21 loads. The unit layouts meet timing on that path with their port budgets, and the estimate after repair has 264 ps to spare. A registered head for that FIFO would take the path out of the page store's count. It was not made.
 - The router's own DRC count is the only rule check of the layouts. No KLayout DRC or LVS of the GDS is run, because the ASAP7 platform has no sign-off deck beyond the flow's.
 - Hold repair adds 433 to 4,967 buffers a unit in the current run of ``make pnr`` (3,056 in ul_csr, 4,967 in ul_txsched). An earlier analysis of ul_csr found them on short input paths, because each unit is timed against a far-side register on its own clock tree, so an input path must cover the hold time, the uncertainty and the repair margin by itself. A top-level layout with one balanced tree would likely need fewer, and none was run.
 - The equivalence proofs start from a two-cycle reset with the registers free, and the macros are boxes compared at their pins, so their contents are not covered.
