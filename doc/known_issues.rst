@@ -89,7 +89,7 @@ Tool and flow points
 
 - Layout is unit by unit. ul_top is synthesized and timed but not laid out, and each unit's ports are timed with a maximum delay of 512 ps and a minimum delay of 0 ps against the clock pin of one of the unit's own flip-flops, which stands for a far-side register on a balanced top-level tree, so hold across unit boundaries and the skew between units are checked by no layout.
 - Some units have combinational paths from an input port to an output port (ul_gcm from ``key_port.wr_req`` and ``rx_ks.start`` to ``key_port.wr_grant``, ul_txdma from ``cfg.txc_size`` to ``tx_cpl.ready``, ul_phc from the clock register writes to ``cfg.phc_busy``, ul_txmac from ``cfg.rate_10g`` to ``xgmii_tx_valid``, and ul_secy_tx from ``release_bus.token`` to ``ks.start_pn``). Each unit's layout gives such a path the 512 ps budget of a registered far side, so a chain of them across units is timed only by ``make synth_top``.
-- ``make synth_top`` gives the whole ``ul_top`` a static slack of +64.2 ps at the slow corner, before repair and with wires estimated by fan-out alone. The figure moves by about 100 ps between runs in which only other units changed: with the same ul_txsched RTL it was +15.7 ps, +10.6 ps and -83.5 ps on three earlier states of the other units. A separate timing of the written netlist with the same constraints, outside ``make synth_top``, gave +0.4 ps on a path from the read pointer of the output FIFO of the transmit realigner (``u_txdma.u_align.u_out_fifo.read_ptr``) to the returned-page count of the page store (``u_txbuf.u_pages.returned``), where one inverter drives 21 loads. The unit layouts meet timing on that path with their port budgets, and the estimate after repair has 264 ps to spare. A registered head for that FIFO would take the path out of the page store's count. It was not made.
+- ``make synth_top`` gives the whole ``ul_top`` a static slack of +64.2 ps at the slow corner, before repair and with wires estimated by fan-out alone. The figure moves by about 100 ps between runs in which only other units change. Before the last change of ul_txsched, one path of that unit (the SCI span of its second stage) gave +15.7 ps, +10.6 ps and -83.5 ps on three states of the design that differed only in other units. A separate timing of the written netlist with the same constraints, outside ``make synth_top``, gave +0.4 ps on a path from the read pointer of the output FIFO of the transmit realigner (``u_txdma.u_align.u_out_fifo.read_ptr``) to the returned-page count of the page store (``u_txbuf.u_pages.returned``), where one inverter drives 21 loads. The unit layouts meet timing on that path with their port budgets, and the estimate after repair has 264 ps to spare. A registered head for that FIFO would take the path out of the page store's count. It was not made.
 - The router's own DRC count is the only rule check of the layouts. No KLayout DRC or LVS of the GDS is run, because the ASAP7 platform has no sign-off deck beyond the flow's.
 - Hold repair adds 433 to 4,967 buffers a unit in the current run of ``make pnr`` (3,056 in ul_csr, 4,967 in ul_txsched). An earlier analysis of ul_csr found them on short input paths, because each unit is timed against a far-side register on its own clock tree, so an input path must cover the hold time, the uncertainty and the repair margin by itself. A top-level layout with one balanced tree would likely need fewer, and none was run.
 - The equivalence proofs start from a two-cycle reset with the registers free, and the macros are boxes compared at their pins, so their contents are not covered.
