@@ -8,7 +8,8 @@ Failing tests
 
 - ``launch_train_25g`` (``dv/known_failing.list``) posts 24 MACsec frames of FRAME_LEN 1,996 on one launch-time class, with launch times 0.70 us apart and a fixed read latency of 1 us. "Limits of the pool" in the specification allows such a train one launch about every 0.68 us, but 3 of the 24 frames complete as LATE at the list seed (``make test TEST=launch_train_25g SEED=160``), and 4 to 9 at seeds 163 to 168 on the simulator. On Verilator (``SIM=verilator make test TEST=launch_train_25g SEED=160``) the test stops at its first error, a LATE frame. The testbench places each gather buffer after a random gap of up to 63 bytes, so about every other buffer crosses a 4 KB boundary and takes 9 reads instead of 8. The reads of consecutive frames overlap in time, and the DMA issues at most 16 reads at a time. A LATE frame takes 8 to 10 reads, which cannot all be issued at once while the reads of the frames before it still hold IDs, so its last beat comes too late for the frame to reach the store before its launch position. With every buffer aligned to 256 or 2,048 bytes (``+gather_align=256``) all 24 frames complete OK at 0.70 us, and also at 0.66 us. The 0.68 us figure of the specification counts one read round trip from the admission of a frame to its last beat. Not fixed.
 - ``gcl_pool_close`` fails at seeds 171 to 175 on the simulator and at seed 171 on the Verilator build (``make test TEST=gcl_pool_close SEED=171``). Two gated classes that waited at the launch barrier of a higher class hold the whole pool while their gates are closed, and a class that streams 1,996-byte frames at a fixed read latency of 1 us meanwhile reaches 6.83 Gb/s, one frame every 2.365 us. "Limits of the pool" in the specification gives about 8.0 Gb/s from a frame life of about 2.05 us, and the test accepts down to 7.51 Gb/s. The measured period is close to that frame life plus the 126 beats (about 0.32 us) of the eight reads of a frame, which share one read data channel. Whether the specification or the design changes is not decided, so you should plan on about 6.8 Gb/s for such a stream.
-- ``gate_closed_long`` fails at seeds 172 to 175 on the simulator (``make test TEST=gate_closed_long SEED=172``). A class streams 1,996-byte frames at a fixed read latency of 1 us, and the ring of a class whose gate closes for 100 us is started with 127 frames 0.5 us after it. About 5.5 us after its TAIL write, which is past the lower bound of 3.61 us but inside the start-up interval of 8.2 us, the stream leaves 1,488 to 2,896 bytes of idle wire after its third frame, and up to 268 bytes after another, and it then runs at line rate to the end of the closed interval. Frames 1 to 139 take 35,080 to 35,214 cycles where line rate allows 34,845. The specification leaves the stream its 40 pages here, so the read IDs that the descriptor prefetches and data reads of the gated ring take during the first round trips of the stream are the likely cause. The test does not measure them. It checks the stream from 1,411 cycles after the TAIL write, so it asks more of the stream than the specification does. If you start a gated ring next to a stream, expect the stream to lose up to about one frame time once.
+- ``gate_closed_long`` fails at seeds 172 to 175 on the simulator (``make test TEST=gate_closed_long SEED=172``). A class streams 1,996-byte frames at a fixed read latency of 1 us, and the ring of a class whose gate closes for 100 us is started with 127 frames 0.5 us after it. Within about 5.5 us of its TAIL write, which is past the lower bound of 3.61 us but inside the start-up interval of 8.2 us, the stream leaves 28 to 180 bytes of idle wire after its first frame, 1,488 to 2,896 bytes after its third and, at seed 172, 268 bytes after its fourth, 1,880 to 2,948 bytes in all. It then runs at line rate to the end of the closed interval. Frames 1 to 139 take 35,080 to 35,214 cycles where line rate allows 34,845. The specification leaves the stream its 40 pages here, so the read IDs that the descriptor prefetches and data reads of the gated ring take during the first round trips of the stream are the likely cause. The test does not measure them. It checks the stream from 1,411 cycles after the TAIL write, so it asks more of the stream than the specification does. If you start a gated ring next to a stream, expect the stream to lose up to about 3,000 bytes of wire time, about one and a half of its 1,996-byte frames, in its first 6 us.
+- ``tx_one_ring_periodic_1us`` (``dv/known_failing.list``) fails at its list seed (``make test TEST=tx_one_ring_periodic_1us SEED=191``) and at seeds 194 to 196 on the simulator, and passes at seeds 190, 192, 193 and 197. It keeps ring 0 alone full with the periodic stream of 15 inline 64-byte frames and one 1,996-byte frame in three buffers at a fixed read latency of 1 us. Each failing run loses one start position of 572 to 932 bytes before a 1,996-byte frame 3,779 to 4,248 cycles after the first TAIL write, later than the 3,200-cycle start-up interval of the specification, and then keeps line rate to the end. The stream needs 15.0 of the 16 read IDs, and the wire first waits for the first long frame at about 1,950 cycles, when that frame's data comes back from its third round trip. From then on the DMA gains only about 34 cycles on the wire in each 16-frame period, while the long frame needs about 150 cycles of queued frames more than its reads take, for its drain into the page store and the release. Two changes were tried in copies of the RTL and not kept. Counting a ring as inline from reset, so that its first descriptor reads are not held to one block, moved the losses to other seeds without removing them. Starting the drain of a gathered frame into the page store before all its reads have returned cut the losses to 76 to 356 bytes at the same four seeds. It was not kept, because an inline frame of another class would then wait behind a gathered frame whose data is still in flight. If you start one unscheduled ring with such a stream at a latency of 1 us, expect it to lose one start position of up to about 1,000 bytes within its first 11 us.
 - ``throughput`` fails at seed 111 on Verilator, a seed that is run outside CI (``make test SIM=verilator TEST=throughput SEED=111``). Its random-length stream took 29,223 cycles where the start positions of its frames allow 29,213 (24.965 Gb/s), all lost in one gap of 10 cycles before the 1,923-byte frame that follows the first measured frame, 1,626 cycles after the TAIL write. The rings of the stream last carried the inline frames of the test's 64-byte phase, so they do not count as gathered rings and their descriptor prefetches are not held to 8 read IDs. At the start of the stream the prefetches of rings 0, 1 and 2 took all 16 read IDs, and the stream was limited by read IDs until about 3,000 cycles after the TAIL write, with no frame queued ahead in the page store. The specification gives every stream 3,200 cycles to reach line rate, so the test, which measures from 1,411 cycles, asks more of it than the specification does. The cause was found with a trace in a copy of the testbench that is not committed. Whether the specification or the design changes is not decided. Every frame is sent and checked, so no data is lost.
 
 Frame preemption not yet built
@@ -38,10 +39,10 @@ Limits of the design
 - The transmit DMA has 16 read IDs, so a stream that needs N reads in flight with N above 16 (see "Transmit reads and line rate" in the specification) runs at 25 Gb/s x 16 / N at most. Random frames of 64 to 1,996 bytes in 1 to 4 unaligned buffers need N = 19.0 at a fixed latency of 1 us and run at 21.0 Gb/s at most, and N = 11.9 at the random latency of 200 ns to 1 us that the block is specified for. These figures are computed from the stream layout, not measured.
 - Descriptor prefetches of gathered rings hold at most 8 read IDs (see "Transmit reads and line rate"). Aligned 256-byte frames at a fixed 1 us, which need 1.25 reads a frame, therefore deliver 26.7 Gb/s at worst over seeds 23 and 101 to 110 on both simulators on the release RTL (``make test TEST=txdma_rate_blocks_256_1us SEED=110``). This is above line rate but about 2 Gb/s below what the same test gave without the bound, in a run on earlier RTL. The hold was kept because the lower bound on the start-up interval in the specification counts one descriptor round trip for the first block of each ring.
 - A transmit stream loses start positions while the read path fills after an idle period. ``throughput`` therefore measures each stream from the first frame whose /S/ lies at least 1,411 cycles after the first TAIL write. That is the lower bound on the start-up interval in "Transmit reads and line rate" of the specification, so the test holds both of its streams to less than the 3,200 cycles that the specification allows. Within those 1,411 cycles the random-length stream lost up to 638 cycles at seed 105 on the simulator, as counted on earlier RTL by a monitor in a copy of the testbench that is not committed. No committed test measures that loss. After them ``throughput`` lost no start position at seeds 7 and 101 to 120 on the simulator and at the same seeds but 111 on Verilator, on the release RTL (``make test TEST=throughput SEED=101`` and so on, and the same with ``SIM=verilator``).
-- The page store never takes back the pages of an admitted frame, so the shares of "Page store" in the specification bound what a class takes, not what it keeps. A gated class that waits only for the wire or a higher class while its gate is open is not held, and it can carry up to 32 pool pages into its closed interval. Two such classes can hold the whole pool for that interval, and a class that streams meanwhile has its own 8 pages (about 8 Gb/s at a 1 us read latency). ``gcl_pool_close`` measures this case and finds less than that estimate (see "Failing tests").
-- A train of 1,996-byte launch-time frames keeps at most 24 pages under the timed share of the page store, which allows one launch about every 0.68 us at a 1 us read latency, so closer launch times can complete as LATE. ``launch_train_close_25g`` sends such a train 0.66 us apart at a fixed 1 us and logs the frames that complete as LATE. On the simulator it logged 15 of 24 at its list seed (``make test TEST=launch_train_close_25g SEED=161``) and 10 to 14 at seeds 163 to 168, and on Verilator 12 at the list seed.
+- The page store never takes back the pages of an admitted frame, so the shares of "Page store" in the specification bound what a class takes, not what it keeps. A gated class that waits only for the wire or a higher class while its gate is open is not held, and it can carry up to 32 pool pages into its closed interval. An unscheduled class can hold 56 pool pages, and it keeps them when its ring gets CTRL.QBV or CTRL.CBS, so the specification asks you to set those bits only on a drained ring. No test sets them on a ring with frames queued beyond 32 pool pages. Two such classes can hold the whole pool for that interval, and a class that streams meanwhile has its own 8 pages (about 8 Gb/s at a 1 us read latency). ``gcl_pool_close`` measures this case and finds less than that estimate (see "Failing tests").
+- A train of 1,996-byte launch-time frames keeps at most 24 pages under the timed share of the page store, which allows one launch about every 0.68 us at a 1 us read latency, so closer launch times can complete as LATE. ``launch_train_close_25g`` sends such a train 0.66 us apart at a fixed 1 us and logs the frames that complete as LATE. On the simulator it logged 13 of 24 at its list seed (``make test TEST=launch_train_close_25g SEED=161``) and 13 to 15 at seeds 163 to 168, and on Verilator 12 at the list seed on earlier RTL.
 - A shaped class is always held and keeps at most 16 pages, which sustain about 16 Gb/s of 1,996-byte frames at a 1 us read latency. With seven classes held, a streaming class also has 16 pages (about 16 Gb/s).
-- Classes that wait only for a higher class are not held, so two lower classes with full rings can hold the whole pool when the higher class starts, and the start-up interval does not hold then. ``pool_higher_start`` measures this case at a fixed 1 us with classes 1 and 2 full and class 6 starting. At its list seed on the simulator (``make test TEST=pool_higher_start SEED=162``) the first class 6 frame started 2,278 cycles after its TAIL write, against the lower bound of 1,411 cycles on the start-up interval. Its descriptors were back 454 cycles after the write, and its first data read was issued at 1,469 cycles, with reads of classes 1 and 2 issued in between. Class 6 sent 13.1 Gb/s in its first 20 us and 24.2 Gb/s after them. On Verilator at the list seed the first frame started at 2,697 cycles, and class 6 sent 12.3 and 23.5 Gb/s. Over seeds 163 to 168 on the simulator the first frame started 2,271 to 2,549 cycles after the TAIL write, and class 6 sent 12.3 to 13.1 Gb/s and then 23.5 to 25.0 Gb/s.
+- Classes that wait only for a higher class are not held, so two lower classes with full rings, or one lower unscheduled class, can hold the whole pool but 8 pages when the higher class starts, and the start-up interval does not hold then. ``pool_higher_start`` measures this case at a fixed 1 us with the unscheduled classes 1 and 2 full and class 6 starting. At its list seed on the simulator (``make test TEST=pool_higher_start SEED=162``) class 6 sent 12.3 Gb/s in its first 20 us and 23.5 Gb/s after them, and over seeds 163 to 168 it sent 11.4 to 13.1 Gb/s and then 23.6 to 25.0 Gb/s. On earlier RTL, with 32 records a class and 32 pool pages for every class that is not held, a trace in a copy of the testbench that is not committed found the first class 6 frame 2,278 cycles after its TAIL write at the list seed, and its first data read issued at 1,469 cycles, with reads of classes 1 and 2 issued in between.
 - The transmit DMA fills the class queues in admission and read order, not by class, so a class can have no frame at the head of its queue while its ring holds frames, and a shaped class gains no credit meanwhile. ``cbs_rate`` therefore checks each shaped class from its first release that follows its first one by 10 us or more.
 - The launch barrier keeps a frame of another class clear of a pending launch time by its end bound E (see "Release rules" in the specification), which takes every position at +1000 ppm and a lane-4 start at the end of its slot's lane-0 start. Such a frame can therefore be held back from the last start positions before a launch-time frame. For the longest frame at -1000 ppm the margin is about 2.6 ns at 25 Gb/s and 9.1 ns at 10 Gb/s, by the arithmetic of that section. No test measures the positions lost.
 - OutPktsTooLong never counts, because a frame too long for the SecY is refused earlier as DESC_ERROR.
@@ -72,7 +73,7 @@ Verification gaps
 - ``b2b_sc_an`` commits its AN change before the first frame of SC 3 is released, so every SC 3 frame leaves with AN 2. ``cover_an_switch`` covers an AN switch between back-to-back frames.
 - The common transmit PN check takes each frame's PN from the encoding SA as it is when the check runs, so it cannot check an SC that switches back to an AN it used before. ``cover_an_switch`` checks its PNs per SA.
 - The gate-level run (``make gatesim`` and ``make gatesim_tests``) uses the synthesized ``ul_top`` netlist with cell timing off, not a routed netlist. Only ``smoke``, ``smoke_10g``, ``macsec_bidir``, ``hard_reset`` and ``gate_launch_at_open`` were run on it, outside CI, each at its list seed. Its check covers valids, readies, ``wlast``, ``wstrb``, ``xgmii_txc``, ``xgmii_tx_valid``, interrupts and time pins, not addresses, data or response codes.
-- The RTL tests start from a random two-state state, so logic that relies on ``if (X)`` taking the else branch is found only by the gate-level run and by ``lib_cnt_bank_four_state``, which runs the counter bank test again in four states from X because a two-state run missed a read one past the end of an array there. The gate-level run found two such places (``ul_axi_arb`` write strobes and last, ``ul_txdma_cpl`` retire), which are fixed, and logic that its five tests do not reach may hold others. Synthesis gives a fixed power-up value to 2,448 register bits (``make synth_top`` on the current RTL) that no reset sets and that hold a constant, so the gate-level run cannot show X on them.
+- The RTL tests start from a random two-state state, so logic that relies on ``if (X)`` taking the else branch is found only by the gate-level run and by ``lib_cnt_bank_four_state``, which runs the counter bank test again in four states from X because a two-state run missed a read one past the end of an array there. The gate-level run found two such places (``ul_axi_arb`` write strobes and last, ``ul_txdma_cpl`` retire), which are fixed, and logic that its five tests do not reach may hold others. Synthesis gives a fixed power-up value to 2,623 register bits (``make synth_top`` on the current RTL) that no reset sets and that hold a constant, so the gate-level run cannot show X on them.
 - ``qbv_random`` aims a share of the gated launch times at an opening of their class or at the first position after it, but a list that gives the class no opening before the end of a run leaves fewer. The twelve list lines place 187 of 919 gated launch times at an opening (about 20 %) at their list seeds on the simulator, as counted by ``make test``.
 - The test model accepts either outcome for Qbv decisions in the 393 cycles after a step or set while a list runs, where the specification gives no exact cycle. After a cancel or replace of a change whose time was known it takes every gate as closed in the reports of cycles w + 3 to w + 7 exactly (releases w + 13 to w + 17), and accepts either outcome there only when the change time may not yet have been known at the write. ``gcl_cancel_closed`` and ``gcl_cancel_closed_10g`` place a launch-time frame of an open class at releases w + 11 to w + 19 after an admin write and after a replacing commit.
 - The test model also accepts either OK or GATE for a gated frame whose /S/ lies within about 1.3 us after a step or set, because a window open across the cycle start at which the engine ends its catch-up opens at that cycle start.
@@ -88,7 +89,7 @@ Tool and flow points
 
 - Layout is unit by unit. ul_top is synthesized and timed but not laid out, and each unit's ports are timed with a maximum delay of 512 ps and a minimum delay of 0 ps against the clock pin of one of the unit's own flip-flops, which stands for a far-side register on a balanced top-level tree, so hold across unit boundaries and the skew between units are checked by no layout.
 - Some units have combinational paths from an input port to an output port (ul_gcm from ``key_port.wr_req`` and ``rx_ks.start`` to ``key_port.wr_grant``, ul_txdma from ``cfg.txc_size`` to ``tx_cpl.ready``, ul_phc from the clock register writes to ``cfg.phc_busy``, ul_txmac from ``cfg.rate_10g`` to ``xgmii_tx_valid``, and ul_secy_tx from ``release_bus.token`` to ``ks.start_pn``). Each unit's layout gives such a path the 512 ps budget of a registered far side, so a chain of them across units is timed only by ``make synth_top``.
-- ``make synth_top`` gives the whole ``ul_top`` a static slack of -232.4 ps at the slow corner, before repair and with wires estimated by fan-out alone, on 19 paths inside ul_rxdma from the steering ring of its placement stage (``u_place.steer_ring``) to the line address of its read stage (``u_read.line_addr``), 31 cells deep, and -105.2 ps on the ring head pointer of ul_txdma (``u_ring.queue_rd``). The estimate of the same run after repair meets the clock with 267 ps to spare. The synthesis of each unit alone gives these paths positive static slack, and the layouts of both units meet timing with +175.1 ps or more. The RTL of these paths was not changed, and the gap to the earlier figure of +19.1 ps comes from the larger design. Not fixed.
+- ``make synth_top`` gives the whole ``ul_top`` a static slack of +64.2 ps at the slow corner, before repair and with wires estimated by fan-out alone. The figure moves by about 100 ps between runs in which only other units change. Before the last change of ul_txsched, one path of that unit (the SCI span of its second stage) gave +15.7 ps, +10.6 ps and -83.5 ps on three states of the design that differed only in other units. A separate timing of the written netlist with the same constraints, outside ``make synth_top``, gave +0.4 ps on a path from the read pointer of the output FIFO of the transmit realigner (``u_txdma.u_align.u_out_fifo.read_ptr``) to the returned-page count of the page store (``u_txbuf.u_pages.returned``), where one inverter drives 21 loads. The unit layouts meet timing on that path with their port budgets, and the estimate after repair has 264 ps to spare. A registered head for that FIFO would take the path out of the page store's count. It was not made.
 - The router's own DRC count is the only rule check of the layouts. No KLayout DRC or LVS of the GDS is run, because the ASAP7 platform has no sign-off deck beyond the flow's.
 - Hold repair adds 433 to 4,967 buffers a unit in the current run of ``make pnr`` (3,056 in ul_csr, 4,967 in ul_txsched). An earlier analysis of ul_csr found them on short input paths, because each unit is timed against a far-side register on its own clock tree, so an input path must cover the hold time, the uncertainty and the repair margin by itself. A top-level layout with one balanced tree would likely need fewer, and none was run.
 - The equivalence proofs start from a two-cycle reset with the registers free, and the macros are boxes compared at their pins, so their contents are not covered.
