@@ -1323,7 +1323,7 @@ with the share S_c chosen as follows:
    * - Class not held, ``rsv_timed`` 0, ring with CTRL.LAUNCH, CTRL.QBV and CTRL.CBS clear (an unscheduled class)
      - max(32, Q_c + F - 8)
 
-The rows are taken in order, so a held class gets 8 whatever its CTRL bits. A held class can therefore grow to its own 8 pages and 8 pool pages, and a class that is not held to its own 8 and 32 pool pages. A timed frame takes pool pages up to 8, and beyond that only while its class holds no more pool pages after the grant than half of those that stay free after it.
+The rows are taken in order, so a held class gets 8 whatever its CTRL bits. A held class can therefore grow to its own 8 pages and 8 pool pages, and a class that is neither held nor unscheduled to its own 8 and 32 pool pages. A timed frame takes pool pages up to 8, and beyond that only while its class holds no more pool pages after the grant than half of those that stay free after it.
 
 An unscheduled class, whose frames wait for nothing but the wire and the higher classes, can take pool pages beyond 32 as long as 8 pool pages stay free after the grant. A stream on one unscheduled ring therefore grows to its own 8 and 56 pool pages. That is 56 frames of 64 bytes queued ahead of a 1,996-byte frame, which "Transmit reads and line rate" needs for a stream on one ring. The 8 pool pages that it leaves are there for a class that starts next to it.
 
