@@ -71,6 +71,7 @@ module ul_rxdma_place
   logic    [ RXBUF_LINE_W:0] free_ptr;
 
   action_e                   ring_action   [RX_RINGS];
+  logic    [  BUF_OFF_W-1:0] desc_length   [RX_RINGS];
   logic    [   RX_RINGS-1:0] ring_current;
   action_e                   action;
   logic                      acted;
@@ -136,16 +137,15 @@ module ul_rxdma_place
 
   always_comb begin
     for (int r = 0; r < RX_RINGS; r++) begin
-      logic [BUF_OFF_W-1:0] desc_length;
-      logic                 fits_current;
-      logic                 fits_new;
-      logic                 pend_room;
+      logic fits_current;
+      logic fits_new;
+      logic pend_room;
 
-      desc_length = (desc[r].length[31:BUF_OFF_W-1] != '0) ? BUF_OFF_W'(1 << (BUF_OFF_W - 1)) :
-          desc[r].length[BUF_OFF_W-1:0];
+      desc_length[r] = (desc[r].length[31:BUF_OFF_W-1] != '0) ?
+          BUF_OFF_W'(1 << (BUF_OFF_W - 1)) : desc[r].length[BUF_OFF_W-1:0];
       fits_current = cur_valid[r] && (cur_offset[r] <= cur_length[r]) &&
           (frame_length <= cur_length[r] - cur_offset[r]);
-      fits_new = (frame_length <= desc_length);
+      fits_new = (frame_length <= desc_length[r]);
       pend_room = (SEQ_W'(tail[r] - pend_head[r]) != SEQ_W'(PEND_DEPTH));
 
       ring_current[r] = fits_current;
@@ -176,8 +176,7 @@ module ul_rxdma_place
     end
   end
 
-  assign new_length = (desc[ring].length[31:BUF_OFF_W-1] != '0) ? BUF_OFF_W'(1 << (BUF_OFF_W - 1)) :
-      desc[ring].length[BUF_OFF_W-1:0];
+  assign new_length = desc_length[ring];
 
   assign acted = (action != ACT_WAIT) && job_ready;
   assign steer_take = acted;
