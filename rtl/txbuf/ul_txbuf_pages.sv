@@ -169,9 +169,9 @@ module ul_txbuf_pages
     end
   end
 
-  // Publish the room a cycle late. A grant, a change of either held bit or of the timed flag in
-  // the previous cycle is not in it yet, so show no room then to keep the published value at
-  // or below the true one.
+  // Publish the room a cycle late. A grant, a change of the held or unscheduled bit or of the
+  // timed flag in the previous cycle is not in it yet, so show no room then to keep the
+  // published value at or below the true one.
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin

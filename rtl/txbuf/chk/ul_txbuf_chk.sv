@@ -209,7 +209,7 @@ module ul_txbuf_chk
   a_open_grant_share :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       (checked_q && grant_q) |-> (granted_pool <= TXBUF_POOL_PAGES - TXBUF_POOL_KEEP))
-  else $error("ul_txbuf: class %0d above the open pool share", grant_class_q);
+  else $error("ul_txbuf: class %0d above the pool pages a class may hold", grant_class_q);
 
   // A grant past the open share leaves the kept pool pages free
   a_open_grant_keep :
